@@ -1,0 +1,9 @@
+// =============================================================================
+// verilator.vlt : lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Packages define every size and event of the block; each build uses a part
+lint_off -rule UNUSEDPARAM -file "*/pkg/sps_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/pkg/sps_reg_pkg.sv"
