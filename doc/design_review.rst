@@ -1,0 +1,180 @@
+=============================
+Basilicata-SPS design review
+=============================
+
+The architecture was reviewed before design work began. Concrete cases were
+worked through it step by step, among them operations that meet on the same
+state, full queues, errors and resets in mid-operation, and its budgets were
+recomputed. Each fault below was shown with a failing case and the
+architecture was changed. Findings 1 to 12 come from the review of the first
+architecture, and findings S1 to S6 from the review of the fixed one. The
+fixes are specified in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 34 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A sender restarts while leg 1 lags leg 0. A single resync run shared by
+       both legs is cleared by the lagging leg's in-window packets of the old
+       stream and restarted by the new ones in between, so it never reaches K
+       and the new stream is dropped. If it does resync, two old packets in a
+       row from the lagging leg resync back and an old packet is sent twice.
+     - High
+     - One resync run per leg. The SSRC is learned per flow, and packets of
+       the previous SSRC, or that map under the previous offset to just below
+       the resync point, are dropped as stale instead of becoming candidates.
+     - Test not written yet
+   * - 2
+     - K = 2, a restart gap of 10 and leg B 5 packets behind. The K-th
+       candidate maps to H + 1, so leg B's copy of the first, dropped
+       candidate lands on the old stream's last sequence number and is
+       dropped as a duplicate although it reached a leg.
+     - Medium
+     - The run's first packet maps to H + 1, so late copies of the dropped
+       candidates fall into the window.
+     - Test not written yet
+   * - 3
+     - A frame of flow 7 waits at the merge under DRAM backpressure while
+       software deletes flow 7 and creates it again with a new ring and key.
+       The old packet becomes the new flow's START, is written into the new
+       ring and leaves with the new headers.
+     - High
+     - The disable travels in order behind the packets already looked up,
+       and the flow stays busy until the disable has passed through.
+     - Test not written yet
+   * - 4
+     - A flow idles for 40 hours. Stored times compared modulo 2^48 ns look
+       38 hours in the future, so the flow, or the whole port through the
+       pacer, stalls for 38 hours. A cleared G at enable hits the same case
+       half of the time.
+     - High
+     - Internal time is 64-bit integer nanoseconds with a wrap count above
+       the 48-bit input, so stored times do not wrap. Only queue keys, which
+       stay within seconds of now, are compared serially.
+     - Test not written yet
+   * - 5
+     - 100 kpps, delay 2 ms, leg B 500 µs behind, leg A loses 1000 to 1019.
+       The timer is set for 1020, leg B's copies arrive 1.5 ms early but
+       cause no evaluation, so 1000 leaves 200 µs late and 1000 to 1020
+       leave as a burst.
+     - Medium
+     - A stored packet with an earlier deadline re-arms the flow's playout
+       timer, so each packet is released at its own deadline.
+     - Test not written yet
+   * - 6
+     - T = 1000 ns and τ = 5 ns. The path from G to departure adds about
+       21 ns to each packet, TDT restarts from ADT each time, and the flow
+       runs 1.5 % slow (15 % at T = 100 ns).
+     - High
+     - G subtracts λ, the shortest time from entry to departure, in place of
+       the reference document's one slot. The specification states λ and
+       the smallest τ that keeps the long-run rate exact.
+     - Test not written yet
+   * - 7
+     - X = 200 ns and an egress latency of 600 ns. ``tready`` held low for
+       200 ns launches packet k − 1 late and packet k 100 ns after it, which
+       breaks GCRA(X, 0) at the port.
+     - Medium
+     - No datapath change. The launch hold keeps the scheduler's spacing
+       while no late launch occurs, a late launch is counted and raises an
+       interrupt, and the port is specified to conform only while none
+       occurs.
+     - Test not written yet
+   * - 8
+     - The merge's update from one packet to the next of the same flow (a
+       three-operand add, 32-bit extension, 32-bit window compares and a
+       select) takes about 3.4 ns against a 2.08 ns cycle.
+     - High
+     - The window test is done in window-relative 16-bit form, and the
+       32-bit extended sequence number is formed outside the loop.
+     - Test not written yet
+   * - 9
+     - A 32-cycle loop from a departure through the playout to the next
+       entry holds a flow that carries 25 % of the port's 128-byte packets
+       to 71 % of its rate.
+     - High
+     - The regulator holds one released packet per flow with its GCRA
+       products computed ahead, so the next entry follows a departure within
+       12 cycles. A single flow is limited to about 40 Mpps, as specified.
+     - Test not written yet
+   * - 10
+     - Descriptor queues of 16 entries cover only 190 ns at 128 bytes, so a
+       350 ns DRAM write stall, the flush of a 16,384-slot ring, or both
+       legs carrying new packets against 500 ns write responses (85 writes
+       outstanding against 64) drop frames.
+     - High
+     - Descriptor queues of 128 entries per leg, packets ahead of FREEs at
+       the merge, and 128 writes outstanding.
+     - Test not written yet
+   * - 11
+     - A 32-bit extended sequence number wraps after 50 s at 84.5 Mpps or
+       67 min at 1 Mpps. With plain comparisons every later packet is late
+       and the flow does not recover.
+     - High
+     - All sequence comparisons are serial, and the live spread stays far
+       below 2^31.
+     - Test not written yet
+   * - 12
+     - 4 × 512 entries for 2,048 keys is a load of 100 %, above the limit of
+       about 98 % for a 4-way cuckoo table, so the required keys cannot all
+       be placed.
+     - Medium
+     - 4 × 1,024 entries with a 10-bit H3 index.
+     - Test not written yet
+   * - S1
+     - A resync that keeps the SSRC makes the previous SSRC equal the
+       current one, so every later packet matches the previous SSRC and is
+       dropped as stale for good.
+     - High
+     - The previous-SSRC test applies only when the previous SSRC differs
+       from the current one. After a resync that kept the SSRC only the
+       previous-offset test is used.
+     - Test not written yet
+   * - S2
+     - The stale tests never expire. A later packet of the current SSRC that
+       maps under the previous offset to within N below the resync point is
+       dropped, and a main sender that returns with the previous SSRC is
+       dropped for good.
+     - High
+     - Both stale tests apply only within STALE_WINDOW of the resync.
+     - Test not written yet
+   * - S3
+     - A timestamp step smaller than 2^24 ticks, such as a 37 s UTC to TAI
+       correction, is never corrected, so deadlines land 37 s away or in the
+       past.
+     - High
+     - The time map also re-anchors, and counts a timestamp jump, when the
+       mapped time differs from the arrival time by more than MAP_LIMIT in
+       either direction.
+     - Test not written yet
+   * - S4
+     - Each recovered packet leaves one stale entry in the playout timer
+       queue, so the entries accumulate past its 1,024 places and the queue
+       overflows.
+     - High
+     - The playout timer, the regulator timer and the EDD queue each hold
+       one leaf per flow. Re-arming overwrites the leaf, so no stale entry
+       exists.
+     - Test not written yet
+   * - S5
+     - A leg that lags by N or more forms a resync run of late packets and
+       takes over a healthy flow, so packets are sent twice.
+     - High
+     - A run of late candidates with the current SSRC resyncs only when the
+       other leg has delivered no in-window packet for LEG_HOLDOFF. Runs of
+       too-far candidates and of a new SSRC resync as before.
+     - Test not written yet
+   * - S6
+     - The FREE of a DRAM write error moves B past packets that are still
+       due, so the lagging leg's copies of them are dropped as late.
+     - Medium
+     - An errored write discarded at or above the play pointer sends its
+       FREE without advancing B. Only FREEs from the egress and discards
+       below the play pointer advance B.
+     - Test not written yet
