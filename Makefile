@@ -20,7 +20,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -F $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -F $(RTL_F)
 
 lint-slang:
 	slang --quiet --top $(TOP) -F $(RTL_F)

@@ -2,9 +2,14 @@
 pkg/sps_pkg.sv
 pkg/sps_reg_pkg.sv
 pkg/sps_h3_pkg.sv
+regs/sps_regs_pkg.sv
 common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
 common/sps_fifo.sv
 top/sps_time_base.sv
+regs/sps_axil_slave.sv
+regs/sps_regs.sv
+regs/sps_counter_bank.sv
+regs/sps_stats.sv
 top/sps_top.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// verilator.vlt : lint waivers, each with its reason
+// waivers.vlt : lint waivers, each with its reason
 // =============================================================================
 
 `verilator_config
@@ -7,3 +7,7 @@
 // Packages define every size and event of the block; each build uses a part
 lint_off -rule UNUSEDPARAM -file "*/pkg/sps_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/pkg/sps_reg_pkg.sv"
+
+// Concurrent assertions are disabled by the reset that the flops use
+// asynchronously; the assertion read is not logic
+lint_off -rule SYNCASYNCNET
