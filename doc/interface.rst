@@ -249,11 +249,14 @@ Offset     Name           Access Reset        Fields
 4.2 Access rules
 ----------------
 
-Bits 1:0 of the address and the write strobes are ignored, so a write always
-replaces the whole register. A write to a read-only register or bit is ignored
-and answered with OKAY, and a read of a write-only register returns 0 with
-OKAY. An offset that holds no register is answered with SLVERR, and a read of
-it returns 0. Writing a 1 to a bit of IRQ_STATUS clears it.
+Bits 1:0 of the address and ``s_axil_awprot_i`` and ``s_axil_arprot_i``
+are ignored. The write strobes select the bytes of a read-write register
+that a write replaces, and the bits of IRQ_STATUS that it may clear. A write
+to FLOW_CMD, LK_CMD or CNT_CMD acts only when strobe 0 is set. A write to a
+read-only register or bit is ignored and answered with OKAY, and a read of a
+write-only register returns 0 with OKAY. An offset that holds no register is
+answered with SLVERR, and a read of it returns 0. Writing a 1 to a bit of
+IRQ_STATUS clears it.
 
 A register access is answered only after its effect is visible to the units.
 A change of a global register applies to the events that a unit starts to
@@ -344,7 +347,7 @@ Command   Action                                                  Refused while
 ========= ======================================================= ==================
 
 A command is also refused while the previous FLOW_CMD is pending and
-before INIT_DONE is set. A write of any other code is ignored. PENDING is set
+before INIT_DONE is set, and a write of any other code is refused. PENDING is set
 by an accepted command and cleared once its action is complete, which for
 ENABLE and DISABLE is when the command has entered the command path of
 Section 14.3. The command uses FLOW_SEL and FLOW_PARAM as they are when
@@ -378,7 +381,7 @@ Command   Action
 
 A lookup command is refused while LK_STATUS.BUSY is set, which is during a
 COMMIT or READ, and before INIT_DONE is set. A write of any other code is
-ignored. A COMMIT with an empty stage changes no entry and sets COMMIT_DONE.
+refused. A COMMIT with an empty stage changes no entry and sets COMMIT_DONE.
 When two staged entries name the same way and index, the one staged later is
 written. LK_HASH01 and LK_HASH23 show at all times the indexes of the key in
 LK_KEY_IP and LK_KEY_PORT (Section 8.1).
