@@ -7,7 +7,11 @@ common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
 common/sps_fifo.sv
+ingress/sps_ram_fifo.sv
 top/sps_time_base.sv
+ingress/sps_rx_parser.sv
+ingress/sps_flow_lookup.sv
+ingress/sps_buffer_writer.sv
 regs/sps_axil_slave.sv
 regs/sps_regs.sv
 regs/sps_counter_bank.sv
