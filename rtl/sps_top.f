@@ -3,6 +3,7 @@ pkg/sps_pkg.sv
 pkg/sps_reg_pkg.sv
 pkg/sps_h3_pkg.sv
 regs/sps_regs_pkg.sv
+merge/sps_merge_pkg.sv
 common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
@@ -12,6 +13,11 @@ top/sps_time_base.sv
 ingress/sps_rx_parser.sv
 ingress/sps_flow_lookup.sv
 ingress/sps_buffer_writer.sv
+merge/sps_merge_rules.sv
+merge/sps_merge_state.sv
+merge/sps_merge_order.sv
+merge/sps_slot_manager.sv
+merge/sps_merge.sv
 regs/sps_axil_slave.sv
 regs/sps_regs.sv
 regs/sps_counter_bank.sv

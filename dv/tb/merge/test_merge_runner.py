@@ -1,0 +1,54 @@
+# =============================================================================
+# test_merge_runner.py : builds sps_merge and runs its testbench
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+TB_DIR = Path(__file__).resolve().parent
+ROOT = TB_DIR.parents[2]
+BUILD_DIR = ROOT / "build" / "merge"
+
+SOURCES = [
+    "rtl/pkg/sps_pkg.sv",
+    "rtl/merge/sps_merge_pkg.sv",
+    "rtl/common/sps_ram_1r1w.sv",
+    "rtl/merge/sps_merge_rules.sv",
+    "rtl/merge/sps_merge_state.sv",
+    "rtl/merge/sps_merge_order.sv",
+    "rtl/merge/sps_slot_manager.sv",
+    "rtl/merge/sps_merge.sv",
+]
+
+
+def test_merge():
+    sys.path.insert(0, str(TB_DIR))
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[ROOT / s for s in SOURCES],
+        includes=[ROOT / "rtl" / "common"],
+        hdl_toplevel="sps_merge",
+        build_dir=BUILD_DIR,
+        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET",
+                    "-O2", "--x-assign", "unique", "--x-initial", "unique"],
+        timescale=("1ns", "1ps"),
+    )
+    runner.test(
+        hdl_toplevel="sps_merge",
+        test_module="test_merge",
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR,
+        testcase=os.environ.get("MERGE_TESTCASE") or None,
+        plusargs=["+verilator+rand+reset+2"],
+        seed=1,
+    )
+    results = BUILD_DIR / "results.xml"
+    text = results.read_text()
+    assert "<failure" not in text and "<error" not in text, f"failures in {results}"
+
+
+if __name__ == "__main__":
+    test_merge()
