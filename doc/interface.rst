@@ -693,19 +693,19 @@ its flow and leg.
      - RXC_DISABLED
    * - 3
      - The flow is not started
-     - The packet is the START. S = ssrc, O = 0, ext = seq (zero-extended),
+     - The packet is the START. S = ssrc, O = 0, ext = sign_extend16(seq),
        H = B = ext and started is set. The packet goes to the slot manager
        flagged START.
      - FLC_ACCEPTED
    * - 4
      - prev is set, arrival − Tr < STALE_WINDOW, and either S' ≠ S and
-       ssrc = S', or (R − seq − O') mod 2^16 is between 1 and N
+       ssrc = S', or S' = S and (R − seq − O') mod 2^16 is between 1 and N
      - Stale, dropped
      - FLC_STALE
    * - 5
      - ssrc ≠ S
      - Resync candidate, dropped unless it causes a resync
-     - FLC_TOO_FAR
+     - none beyond FLC_RECEIVED
    * - 6
      - ext below B
      - Late, dropped. A resync candidate when B − ext ≥ N.
@@ -722,8 +722,9 @@ its flow and leg.
 
 A packet dropped at rows 1 to 7 frees its leg buffer space and nothing else.
 The stale test of row 4 uses the previous SSRC only when it differs from the
-current one, so after a resync that kept the SSRC only the previous-offset
-test applies. Both tests end STALE_WINDOW after the resync.
+current one, and the previous offset only when it does not, so after a
+resync to a new SSRC the packets of the new stream are never stale. Both
+tests end STALE_WINDOW after the resync.
 
 9.4 Resync
 ----------

@@ -183,6 +183,7 @@ module sps_merge
     admit_release     = '0;
     admit_event.stamp = now_i;
     if (take_event) begin
+      admit_event.stamp     = event_i.desc.arrival;
       admit_event.kind      = (event_i.kind == LK_COMMAND) ? EV_COMMAND : EV_PACKET;
       admit_event.hit       = event_i.hit;
       admit_event.flow      = event_i.flow;

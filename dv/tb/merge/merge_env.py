@@ -192,7 +192,7 @@ class MergeEnv:
                      timestamp=extra.get("timestamp", self.rng.getrandbits(32)),
                      length=extra.get("length", self.rng.randint(40, 2048)),
                      buf_ptr=extra.get("buf_ptr", self.rng.getrandbits(8)),
-                     arrival=extra.get("arrival", self.rng.getrandbits(40)))
+                     arrival=extra.get("arrival"))
         self.events.append((gap, pkt))
         return pkt
 
@@ -267,6 +267,8 @@ class MergeEnv:
                     break
                 self.events.popleft()
                 if item is not None:
+                    if isinstance(item, Packet) and item.arrival is None:
+                        item.arrival = self.now
                     self.presented = item
                     break
         if self.presented is None:
@@ -364,7 +366,7 @@ class MergeEnv:
 
     def _admit(self, item):
         if isinstance(item, Packet):
-            dec, cnt = self.model.packet(item, self.now)
+            dec, cnt = self.model.packet(item, item.arrival)
             result = Result(item, self.now, self.cycle, dec, cnt)
             flow = item.flow if item.hit else None
         else:
