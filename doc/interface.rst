@@ -836,11 +836,12 @@ IRQ_STATUS bit WRITE_ERROR, and the playout discards the packet.
 The playout maps each packet's RTP timestamp ts to a time of ``now`` with a
 per-flow anchor (As, At). As is an RTP timestamp and At a time with 40
 fraction bits. TICK is the flow's tick in 16.40 fixed point. The playout maps
-each write that it stores (Section 11.2), and a START or RESYNC write even
-when it carries the error flag, in the order of completion as follows:
+each written packet that does not carry the error flag, in the order of
+completion, including a packet that it then discards (Section 11.2), as
+follows:
 
-1. A packet flagged START or RESYNC sets the anchor to (ts, arrival), and
-   mapped = arrival.
+1. A packet flagged START or RESYNC, or the first packet mapped since ENABLE,
+   sets the anchor to (ts, arrival), and mapped = arrival.
 2. Otherwise Δ = ts − As is read as a signed 32-bit number. If \|Δ\| ≥ 2^24,
    the anchor is set to (ts, arrival), mapped = arrival, and FC_TS_JUMP is
    counted.
@@ -867,17 +868,18 @@ ENABLE command              P none, anchor and timer cleared, the        none
 DISABLE command             The present slots of the ring are returned    FC_FLUSHED
                             by word FREEs (advance clear), the timer is
                             cleared and the flow disabled at the playout
-Of a flow disabled there    Discarded, FREE with advance set             FC_FLUSHED
+Of a flow disabled there    Discarded, FREE with advance set             FC_DISCARDED
 Flagged START               P = ext, then the rows below apply           none
 ext below P                 Discarded, FREE with advance set             FC_DISCARDED
-Error flag set              Discarded, FREE with advance clear           none
+Error flag set              Discarded, FREE with advance clear           FC_DISCARDED
 Otherwise                   Stored with the slot present and its         none
                             deadline and length kept, the flow is
                             evaluated
 =========================== ============================================ ==============
 
 P is the play pointer, the lowest extended sequence number that the playout
-may still release. FC_FLUSHED counts each flushed slot.
+may still release. FC_FLUSHED counts each flushed slot. A START write sets P
+even when it carries the error flag.
 
 11.3 Release
 ------------

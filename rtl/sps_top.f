@@ -4,6 +4,7 @@ pkg/sps_reg_pkg.sv
 pkg/sps_h3_pkg.sv
 regs/sps_regs_pkg.sv
 merge/sps_merge_pkg.sv
+playout/sps_playout_pkg.sv
 common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
@@ -18,6 +19,15 @@ merge/sps_merge_state.sv
 merge/sps_merge_order.sv
 merge/sps_slot_manager.sv
 merge/sps_merge.sv
+shaper/sps_pqueue.sv
+playout/sps_time_map.sv
+playout/sps_present_plane.sv
+playout/sps_play_pick.sv
+playout/sps_play_arbiter.sv
+playout/sps_play_timer.sv
+playout/sps_play_flush.sv
+playout/sps_play_issue.sv
+playout/sps_playout.sv
 regs/sps_axil_slave.sv
 regs/sps_regs.sv
 regs/sps_counter_bank.sv
