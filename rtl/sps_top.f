@@ -5,6 +5,7 @@ pkg/sps_h3_pkg.sv
 regs/sps_regs_pkg.sv
 merge/sps_merge_pkg.sv
 playout/sps_playout_pkg.sv
+egress/sps_egress_pkg.sv
 common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
@@ -28,6 +29,12 @@ playout/sps_play_timer.sv
 playout/sps_play_flush.sv
 playout/sps_play_issue.sv
 playout/sps_playout.sv
+egress/sps_egress_queue.sv
+egress/sps_egress_reader.sv
+egress/sps_egress_editor.sv
+egress/sps_egress_buffer.sv
+egress/sps_egress_launch.sv
+egress/sps_egress.sv
 regs/sps_axil_slave.sv
 regs/sps_regs.sv
 regs/sps_counter_bank.sv

@@ -64,7 +64,10 @@ module sps_fifo #(
 
   // Invariants
   `SPS_ASSERT(a_fifo_no_overflow, push_valid_i |-> push_ready_o || !push)
-  `SPS_ASSERT(a_fifo_count_range, count_q <= COUNT_W'(DEPTH))
+  // The range check is constant when DEPTH + 1 is a power of two
+  if ((DEPTH + 1) != (1 << COUNT_W)) begin : g_count_range
+    `SPS_ASSERT(a_fifo_count_range, count_q <= COUNT_W'(DEPTH))
+  end
   `SPS_ASSERT_HANDSHAKE(a_fifo_pop, pop_valid_o, pop_ready_i, pop_data_o)
 
 endmodule
