@@ -1,0 +1,272 @@
+# =============================================================================
+# shaper.py : GCRA regulator, two-class EDD scheduler and port pacer
+# =============================================================================
+
+import heapq
+from dataclasses import dataclass, field
+
+from .fixed import RATE_FRAC, ceil_shift
+from .params import EXTRACT_CYCLES, LAMBDA_NS
+
+ONE = 1 << RATE_FRAC
+
+
+@dataclass
+class ShaperTiming:
+    """Cycle constants of the shaper, counted from the cycle of the cause."""
+
+    lam: int = LAMBDA_NS          # time subtracted from G, in time units
+    release_to_check: int = 0     # RELEASE accepted to first eligibility test
+    timer_to_entry: int = 0       # now reaches the eligible time to entry
+    entry_to_visible: int = 1     # entry to the cycle it can be extracted
+    extract_interval: int = 1     # cycles between extractions
+    depart_to_entry: int = 0      # departure to the next entry of the same flow
+    tie: str = "entry"            # order of equal keys: entry or flow
+
+    @classmethod
+    def slotted(cls):
+        return cls(lam=1)
+
+
+@dataclass
+class FlowShaping:
+    class_two: int = 0
+    rate_x: int = 0
+    rate_t: int = 0
+    tau: int = 0
+    delta: int = 0                # whole ns
+
+
+@dataclass
+class Packet:
+    flow: int
+    length: int
+    release: int
+    tag: object = None
+    ext_seq: int = 0
+    slot: int = 0
+
+
+@dataclass
+class Departure:
+    flow: int
+    packet: Packet
+    adt: int
+    entry: int
+    due: int
+    overdue: bool
+    cycle: int = 0
+
+    @property
+    def idd(self):
+        return self.due - self.entry
+
+
+@dataclass
+class _FlowState:
+    params: FlowShaping = field(default_factory=FlowShaping)
+    enabled: bool = False
+    first: bool = True
+    tdt: int = 0
+    g: int = 0
+    buffered: Packet = None
+    check_cycle: int = 0
+    in_edd: bool = False
+    waiting: bool = False
+    fire_cycle: int = None
+
+
+class Shaper:
+    """Cycle-stepped shaper; with zero latencies it is the event model.
+
+    Times are integers in the unit of the caller (ns for the block, slots for
+    the reference setup). Lengths are transmit frame bytes.
+    """
+
+    def __init__(self, flows=512, timing=None, port_rate=0, port_overhead=0):
+        self.timing = timing or ShaperTiming()
+        self.flows = [_FlowState() for _ in range(flows)]
+        self.port_rate = port_rate
+        self.port_overhead = port_overhead
+        self.pacer_next = 0
+        self.edd = []
+        self.stamp = 0
+        self.last_extract = None
+        self.departures = []
+        self.discarded = []
+        self.pending = set()
+        self.entered = []
+
+    # =========================================================================
+    # Configuration and commands
+    # =========================================================================
+
+    def configure(self, flow, shaping):
+        self.flows[flow].params = shaping
+
+    def configure_from(self, flow, params):
+        self.configure(flow, FlowShaping(params.class_two, params.rate_x, params.rate_t,
+                                         params.tau, params.delta()))
+
+    def enable(self, flow):
+        state = self.flows[flow]
+        state.enabled = True
+        state.first = True
+        state.g = 0
+        state.tdt = 0
+
+    def disable(self, flow):
+        state = self.flows[flow]
+        state.enabled = False
+        dropped = state.buffered
+        state.buffered = None
+        self.pending.discard(flow)
+        if dropped is not None:
+            self.discarded.append(dropped)
+        return dropped
+
+    def holding(self, flow):
+        state = self.flows[flow]
+        return state.buffered is not None or state.in_edd
+
+    # =========================================================================
+    # Stepping
+    # =========================================================================
+
+    def release(self, packet, cycle):
+        state = self.flows[packet.flow]
+        assert state.buffered is None, f"regulator buffer of flow {packet.flow} is full"
+        state.buffered = packet
+        state.waiting = False
+        state.fire_cycle = None
+        self.pending.add(packet.flow)
+        state.check_cycle = max(state.check_cycle, cycle + self.timing.release_to_check)
+
+    def _enter(self, flow, state, now, cycle):
+        packet = state.buffered
+        state.buffered = None
+        params = state.params
+        entry = now
+        if state.first:
+            state.tdt = entry << RATE_FRAC
+            state.first = False
+            due = entry + params.delta
+        else:
+            due = max(ceil_shift(state.tdt, RATE_FRAC), entry + params.delta)
+        order = self.stamp if self.timing.tie == "entry" else flow
+        self.stamp += 1
+        key = (params.class_two, due, order)
+        heapq.heappush(self.edd, (key, cycle + self.timing.entry_to_visible, flow, packet, entry, due))
+        state.in_edd = True
+        self.entered.append(flow)
+
+    def _eligible(self, state, now, cycle):
+        if state.buffered is None or state.in_edd or cycle < state.check_cycle:
+            return False
+        eligible = max(state.buffered.release, state.g)
+        if now < eligible:
+            state.waiting = True
+            return False
+        if state.waiting and self.timing.timer_to_entry:
+            if state.fire_cycle is None:
+                state.fire_cycle = cycle + self.timing.timer_to_entry
+            if cycle < state.fire_cycle:
+                return False
+        state.waiting = False
+        state.fire_cycle = None
+        return True
+
+    def step(self, now, cycle, depart_ready=True):
+        """Advance one cycle at time now; return the departure, if any."""
+        departure = None
+        interval_ok = (self.last_extract is None
+                       or cycle - self.last_extract >= self.timing.extract_interval)
+        if depart_ready and interval_ok and (now << RATE_FRAC) >= self.pacer_next:
+            departure = self._extract(now, cycle)
+
+        self.step_entries(now, cycle)
+        return departure
+
+    def step_entries(self, now, cycle):
+        for flow in sorted(self.pending):
+            state = self.flows[flow]
+            if self._eligible(state, now, cycle):
+                self._enter(flow, state, now, cycle)
+                self.pending.discard(flow)
+
+    def next_extract_time(self):
+        """Earliest time of a possible extraction in the event mode."""
+        if not self.edd:
+            return None
+        ready = min(max(item[4] + self.timing.lam, item[1]) for item in self.edd)
+        return max(ready, -(-self.pacer_next >> RATE_FRAC))
+
+    def next_event_time(self):
+        """Earliest time at which a buffered packet can become eligible."""
+        times = [max(self.flows[flow].buffered.release, self.flows[flow].g)
+                 for flow in self.pending if not self.flows[flow].in_edd]
+        return min(times) if times else None
+
+    def _extract(self, now, cycle):
+        visible = [item for item in self.edd
+                   if item[1] <= cycle and item[4] + self.timing.lam <= now]
+        if not visible:
+            return None
+        item = min(visible, key=lambda entry: entry[0])
+        self.edd.remove(item)
+        heapq.heapify(self.edd)
+        key, _, flow, packet, entry, due = item
+        state = self.flows[flow]
+        state.in_edd = False
+        params = state.params
+        adt = now
+
+        # Departure feedback
+        state.tdt = max(adt << RATE_FRAC, state.tdt) + packet.length * params.rate_t
+        peak = ceil_shift(packet.length * params.rate_x, RATE_FRAC)
+        burst = ceil_shift(state.tdt - (params.tau << RATE_FRAC), RATE_FRAC)
+        state.g = max(adt + peak, burst) - self.timing.lam
+        state.check_cycle = max(state.check_cycle, cycle + self.timing.depart_to_entry)
+
+        # Port pacer
+        port_time = (packet.length + self.port_overhead) * self.port_rate
+        self.pacer_next = max(self.pacer_next, adt << RATE_FRAC) + port_time
+        self.last_extract = cycle
+
+        departure = Departure(flow, packet, adt, entry, due, adt > due, cycle)
+        self.departures.append(departure)
+        return departure
+
+
+# =============================================================================
+# Conformance at departures
+# =============================================================================
+
+class GcraChecker:
+    """Byte-based virtual scheduling test of one flow's departure times."""
+
+    def __init__(self, rate, tau):
+        self.rate = rate
+        self.tau = tau
+        self.tat = None
+        self.last = None
+        self.violations = []
+
+    def check(self, time, length):
+        time_fx = time << RATE_FRAC
+        if self.tat is not None and time_fx < self.tat - (self.tau << RATE_FRAC):
+            self.violations.append((time, self.tat))
+        base = time_fx if self.tat is None else max(time_fx, self.tat)
+        self.tat = base + length * self.rate
+        self.last = time
+        return not self.violations
+
+
+def conformance(departures, rate_x, rate_t, tau):
+    """Violations of GCRA(X,0) and GCRA(T,tau) in a list of (time, length)."""
+    peak = GcraChecker(rate_x, 0)
+    sustained = GcraChecker(rate_t, tau)
+    for time, length in departures:
+        peak.check(time, length)
+        sustained.check(time, length)
+    return peak.violations, sustained.violations

@@ -1,0 +1,149 @@
+# =============================================================================
+# test_merge.py : sequence extension, window, resync and stale tests
+# =============================================================================
+
+from sps_model import merge as m
+from sps_model.params import FlowParams, GlobalConfig
+
+FLOW = 3
+
+
+def setup(ring_log=4, **config):
+    params = [FlowParams() for _ in range(8)]
+    params[FLOW] = FlowParams(ring_base=64, ring_log=ring_log)
+    merge = m.Merge(GlobalConfig(**config), params, flows=8, slots=256)
+    merge.enable(FLOW)
+    return merge
+
+
+def feed(merge, events, now=0):
+    return [merge.packet(FLOW, leg, seq, ssrc, now + index) for index, (leg, seq, ssrc) in enumerate(events)]
+
+
+def release_all(merge):
+    for slot, claim in enumerate(merge.claimed):
+        if claim is not None:
+            merge.free(claim[0], claim[1], slot, True)
+
+
+def test_start_and_duplicate_on_other_leg():
+    merge = setup()
+    first, copy = feed(merge, [(0, 100, 1), (1, 100, 1)])
+    assert first.kind == m.ACCEPT and first.start and first.ext == 100
+    assert first.slot == 64 + (100 % 16)
+    assert copy.kind == m.DUPLICATE
+
+
+def test_wrap_with_legs_on_opposite_sides():
+    merge = setup()
+    decisions = feed(merge, [(0, 65534, 1), (0, 65535, 1), (0, 0, 1), (1, 65535, 1), (0, 1, 1),
+                             (1, 0, 1), (1, 1, 1)])
+    kinds = [decision.kind for decision in decisions]
+    assert kinds == [m.ACCEPT, m.ACCEPT, m.ACCEPT, m.DUPLICATE, m.ACCEPT, m.DUPLICATE, m.DUPLICATE]
+    assert [decision.ext for decision in decisions[:3]] == [65534, 65535, 65536]
+
+
+def test_late_and_too_far():
+    merge = setup()
+    feed(merge, [(0, 1000, 1)])
+    release_all(merge)
+    late, far = feed(merge, [(0, 999, 1), (0, 1001 + 16, 1)])
+    assert late.kind == m.LATE
+    assert far.kind == m.TOO_FAR
+
+
+def test_overrun_when_ring_slot_still_held():
+    merge = setup()
+    feed(merge, [(0, 10, 1)])
+    merge.free(FLOW, 10, merge.slot_of(FLOW, 10), False)
+    decisions = feed(merge, [(0, 11, 1)])
+    assert decisions[0].kind == m.ACCEPT
+    merge.flows[FLOW].base = 12
+    merge.claimed[merge.slot_of(FLOW, 11)] = (FLOW, 11, 0)
+    overrun = feed(merge, [(0, 27, 1)])[0]
+    assert overrun.kind == m.OVERRUN
+
+
+def test_new_ssrc_resyncs_after_k_and_first_maps_to_high_plus_one():
+    merge = setup()
+    feed(merge, [(0, 500, 1), (0, 501, 1)])
+    restart = feed(merge, [(0, 7, 2), (0, 8, 2)], now=100)
+    assert restart[0].kind == m.TOO_FAR
+    assert restart[1].kind == m.ACCEPT and restart[1].resync and restart[1].ext == 503
+    lagging = feed(merge, [(1, 7, 2), (1, 8, 2)], now=200)
+    assert lagging[0].kind == m.ACCEPT and lagging[0].ext == 502
+    assert lagging[1].kind == m.DUPLICATE
+
+
+def test_old_ssrc_is_stale_and_expires():
+    merge = setup(stale_window=1000)
+    feed(merge, [(0, 500, 1)])
+    feed(merge, [(0, 7, 2), (0, 8, 2)], now=10)
+    assert feed(merge, [(1, 501, 1)], now=20)[0].kind == m.STALE
+    expired = feed(merge, [(1, 501, 1), (1, 502, 1)], now=5000)
+    assert expired[0].kind == m.TOO_FAR
+
+
+def test_same_ssrc_restart_continues():
+    merge = setup(ring_log=4)
+    feed(merge, [(0, 5000, 1), (0, 5001, 1)])
+    release_all(merge)
+    restart = feed(merge, [(0, 10, 1), (0, 11, 1), (0, 12, 1)], now=100)
+    assert [decision.kind for decision in restart] == [m.LATE, m.ACCEPT, m.ACCEPT]
+    assert restart[1].resync and restart[1].ext == 5003
+    assert restart[2].ext == 5004
+    # Old-offset copies still arriving on the other leg are stale.
+    assert feed(merge, [(1, 5001, 1)], now=200)[0].kind == m.STALE
+
+
+def test_lagging_leg_does_not_take_over():
+    merge = setup(ring_log=4, leg_holdoff=1000)
+    feed(merge, [(0, 100, 1)])
+    for seq in range(101, 140):
+        feed(merge, [(0, seq, 1)], now=seq)
+        release_all(merge)
+    # Leg 1 replays far behind while leg 0 keeps delivering.
+    lag = feed(merge, [(1, 101, 1), (1, 102, 1), (1, 103, 1)], now=150)
+    assert all(decision.kind == m.LATE for decision in lag)
+    assert not merge.flows[FLOW].prev_valid
+
+
+def test_resync_k_of_zero_acts_as_one():
+    merge = setup(resync_k=0)
+    feed(merge, [(0, 100, 1)])
+    decision = feed(merge, [(0, 9, 7)], now=10)[0]
+    assert decision.resync and decision.ext == 101
+
+
+def test_loss_and_order_per_leg():
+    merge = setup()
+    decisions = feed(merge, [(0, 10, 1), (0, 13, 1), (0, 12, 1)])
+    assert decisions[1].lost == 2
+    assert decisions[2].out_of_order
+
+
+def test_lagging_leg_takes_over_after_holdoff():
+    merge = setup(ring_log=4, leg_holdoff=1000)
+    feed(merge, [(0, 100, 1)])
+    for seq in range(101, 140):
+        feed(merge, [(0, seq, 1)], now=seq)
+        release_all(merge)
+    takeover = feed(merge, [(1, 101, 1), (1, 102, 1)], now=5000)
+    assert takeover[0].kind == m.LATE
+    assert takeover[1].resync and takeover[1].ext == 141
+
+
+def test_resync_beyond_window_is_too_far_and_stands():
+    merge = setup(ring_log=2)
+    feed(merge, [(0, 10, 1), (0, 11, 1), (0, 12, 1), (0, 13, 1)])
+    decisions = feed(merge, [(0, 900, 5), (0, 901, 5)], now=100)
+    assert decisions[1].resync and decisions[1].kind == m.TOO_FAR
+    assert merge.flows[FLOW].ssrc == 5
+
+
+def test_run_repeat_is_ignored_and_count_saturates():
+    merge = setup(resync_k=3)
+    feed(merge, [(0, 10, 1)])
+    decisions = feed(merge, [(0, 50, 2), (0, 50, 2), (0, 51, 2), (0, 52, 2)], now=10)
+    assert [decision.resync for decision in decisions] == [False, False, False, True]
+    assert decisions[3].ext == 13

@@ -1,0 +1,336 @@
+# =============================================================================
+# scoreboard.py : expected outputs from the model and invariant checks
+# =============================================================================
+
+from collections import defaultdict
+
+import env  # noqa: F401  (puts the model on the path)
+
+from sps_model import Block, Latencies
+from sps_model.counters import Flow, FlowLeg, Global, Group, Rx
+from sps_model.egress import rewrite
+from sps_model.fixed import RATE_FRAC
+from sps_model.merge import ACCEPT
+
+from traffic import tshark_fields, write_capture
+
+
+class Scoreboard:
+    def __init__(self, env, config, flows, log):
+        self.env = env
+        self.config = config
+        self.flows = {flow.flow: flow for flow in flows}
+        self.log = log
+        self.commands = []
+        self.errors = []
+        self.ready_cycle = 0
+        self.model = None
+        self.matched = defaultdict(list)
+        self.late_launch_free = True
+        self.removed = set()
+
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= 20:
+            self.log.error(text)
+
+    def command(self, kind, flow):
+        """Record a flow command at the current cycle."""
+        self.commands.append((self.env.now(self.env.cycle), kind, flow))
+
+    # =========================================================================
+    # Model run
+    # =========================================================================
+
+    def run_model(self, keys=None, start_enabled=True):
+        model = Block(self.config, Latencies(write=200, read=600))
+        for flow in self.flows.values():
+            model.set_params(flow.flow, flow.params)
+            for leg in range(2):
+                if keys is None or (leg, flow.flow) in keys:
+                    model.add_key(leg, flow.rx_ip, flow.rx_port, flow.flow)
+            if start_enabled:
+                model.enable(flow.flow, 0)
+        for time, kind, flow in self.commands:
+            if kind == "disable":
+                model.disable(flow, time)
+            elif kind == "enable":
+                model.enable(flow, time)
+            elif kind == "remove_keys":
+                model._push(time, 0, "remove_keys", flow)
+        model._on_remove_keys = lambda flow: [model.remove_key(leg, self.flows[flow].rx_ip,
+                                                                self.flows[flow].rx_port)
+                                              for leg in range(2)]
+        # The beats up to the first tlast after reset end count as one frame
+        # that was in progress, so the first frame of each leg is not ready.
+        first_seen = set()
+        for frame in self.env.rx:
+            if frame.first_cycle < self.ready_cycle or frame.leg not in first_seen:
+                first_seen.add(frame.leg)
+                model.counters.leg(Rx.NOT_READY, frame.leg)
+                continue
+            model.frame(frame.leg, frame.data, frame.arrival, self.env.now(frame.last_cycle),
+                        frame.mac_error)
+        model.run(self.env.now(self.env.cycle) + 10_000_000)
+        self.model = model
+        return model
+
+    # =========================================================================
+    # Delivery
+    # =========================================================================
+
+    def flow_of(self, frame):
+        data = frame.data
+        offset = 18 if data[12:14] == b"\x81\x00" else 14
+        ip = data[offset:]
+        if len(ip) < 24:
+            return None
+        flow = int.from_bytes(ip[22:24], "big") - 20000
+        return flow if flow in self.flows else None
+
+    def check_delivery(self, margin_ns=3_000, required=True):
+        model = self.model
+        expected = defaultdict(list)
+        for item in model.accepted:
+            expected[item.flow].append(item)
+        for items in expected.values():
+            items.sort(key=lambda item: item.ext)
+        positions = defaultdict(int)
+        for frame in self.env.tx:
+            flow = self.flow_of(frame)
+            if flow is None:
+                self.error(f"transmitted frame of no flow at cycle {frame.first_cycle}")
+                continue
+            items = expected[flow]
+            position = positions[flow]
+            params = self.flows[flow].params
+            while position < len(items) and rewrite(items[position].datagram, params) != frame.data:
+                position += 1
+            if position == len(items):
+                self.error(f"flow {flow}: frame at cycle {frame.first_cycle} is not the next "
+                           f"accepted packet (duplicate, out of order, or never accepted)")
+                continue
+            self.matched[flow].append((items[position], frame))
+            positions[flow] = position + 1
+
+        if not required:
+            return
+        sent = {(item.flow, item.ext) for items in self.matched.values() for item, _ in items}
+        for flow, items in expected.items():
+            for item in items:
+                if (flow, item.ext) in self.removed or item.deadline is None:
+                    continue
+                if item.arrival + margin_ns <= item.deadline and (flow, item.ext) not in sent:
+                    self.error(f"flow {flow}: ext {item.ext} (seq {item.seq}) accepted at "
+                               f"{item.arrival} with deadline {item.deadline} never transmitted")
+
+    def check_deadlines(self, latency):
+        """No frame leaves before its deadline plus the egress hold."""
+        for flow, pairs in self.matched.items():
+            for item, frame in pairs:
+                if item.deadline is not None and frame.now < item.deadline + latency:
+                    self.error(f"flow {flow}: ext {item.ext} launched at {frame.now} before "
+                               f"deadline {item.deadline}")
+
+    # =========================================================================
+    # Content
+    # =========================================================================
+
+    def check_capture(self, path):
+        write_capture(path, self.env.tx)
+        ports = [flow.params.dst_port for flow in self.flows.values()]
+        decoded = tshark_fields(path, ports)
+        if len(decoded) != len(self.env.tx):
+            self.error(f"tshark decoded {len(decoded)} of {len(self.env.tx)} frames")
+        for fields, frame in zip(decoded, self.env.tx):
+            flow = self.flow_of(frame)
+            if flow is None:
+                continue
+            params = self.flows[flow].params
+            checks = {
+                "ip.checksum.status": "1",
+                "ip.dst": ".".join(str(params.dst_ip >> s & 0xFF) for s in (24, 16, 8, 0)),
+                "udp.srcport": str(params.src_port),
+                "ip.dsfield.dscp": str(params.dscp),
+                "rtp.ssrc": f"0x{params.ssrc:08x}",
+            }
+            if fields.get("udp.checksum.status") not in ("1", None):
+                self.error(f"flow {flow}: UDP checksum status {fields.get('udp.checksum.status')}")
+            for name, value in checks.items():
+                if fields.get(name) != value:
+                    self.error(f"flow {flow}: {name} {fields.get(name)} instead of {value}")
+
+    # =========================================================================
+    # Packet memory
+    # =========================================================================
+
+    def check_memory(self):
+        base = self.config.buf_base
+        model = self.model
+        expected = defaultdict(list)
+        for item in model.accepted:
+            expected[item.flow].append(item)
+        seen = defaultdict(list)
+        ring_of = {}
+        for flow in self.flows.values():
+            for slot in range(flow.params.ring_base, flow.params.ring_base + flow.params.ring_size):
+                ring_of[slot] = flow.flow
+
+        # Writes
+        written = {}
+        for burst in self.env.aw:
+            offset = burst.address - base
+            if offset % 2048:
+                self.error(f"write at {burst.address:#x} not at a slot start")
+                continue
+            slot = offset // 2048
+            length = int.from_bytes(burst.data[2:4], "big") if len(burst.data) >= 4 else 0
+            flow = ring_of.get(slot)
+            if flow is None:
+                self.error(f"write to slot {slot} outside every ring")
+                continue
+            if burst.beats != -(-length // 64):
+                self.error(f"slot {slot}: {burst.beats} beats for datagram length {length}")
+            strobes = burst.strobes
+            if strobes and strobes[-1] != (1 << (length - 64 * (burst.beats - 1))) - 1:
+                self.error(f"slot {slot}: last strobes {strobes[-1]:#x} for length {length}")
+            if any(strobe != (1 << 64) - 1 for strobe in strobes[:-1]):
+                self.error(f"slot {slot}: partial strobes before the last beat")
+            seen[flow].append((slot, burst.data[:length]))
+            if burst.resp == 0:
+                written[slot] = burst
+        for flow, items in expected.items():
+            observed = seen.get(flow, [])
+            wanted = [(item.slot, item.datagram) for item in items]
+            if observed[:len(wanted)] != wanted[:len(observed)] or len(observed) != len(wanted):
+                self.error(f"flow {flow}: {len(observed)} writes seen, {len(wanted)} expected, "
+                           f"first difference at {self._first_difference(observed, wanted)}")
+
+        # Reads only after a completed write since the previous read
+        events = []
+        for burst in self.env.aw:
+            if burst.resp == 0 and burst.done_cycle is not None:
+                events.append((burst.done_cycle, 0, (burst.address - base) // 2048))
+        for burst in self.env.ar:
+            events.append((burst.cycle, 1, (burst.address - base) // 2048))
+        fresh = set()
+        for cycle, kind, slot in sorted(events):
+            if kind == 0:
+                fresh.add(slot)
+            elif slot not in fresh:
+                self.error(f"cycle {cycle}: slot {slot} read without a completed write")
+            else:
+                fresh.discard(slot)
+
+        # Each read belongs to the ring of the flow transmitted from it
+        readable = [burst for burst in self.env.ar if burst.resp in (0, None)]
+        for burst, frame in zip(readable, self.env.tx):
+            slot = (burst.address - base) // 2048
+            flow = self.flow_of(frame)
+            if flow is not None and ring_of.get(slot) != flow:
+                self.error(f"flow {flow} transmitted from slot {slot} outside its ring")
+
+    @staticmethod
+    def _first_difference(observed, wanted):
+        for index, (a, b) in enumerate(zip(observed, wanted)):
+            if a != b:
+                return index
+        return min(len(observed), len(wanted))
+
+    # =========================================================================
+    # Conformance at the port
+    # =========================================================================
+
+    def check_port_conformance(self, slack=2):
+        """GCRA(X,0) and GCRA(T,tau) of each flow at the launch times."""
+        by_flow = defaultdict(list)
+        for frame in self.env.tx:
+            flow = self.flow_of(frame)
+            if flow is not None:
+                by_flow[flow].append((frame.now, len(frame.data)))
+        for flow, launches in by_flow.items():
+            params = self.flows[flow].params
+            tat = None
+            last = None
+            for time, length in launches:
+                time_fx = time << RATE_FRAC
+                if last is not None:
+                    spacing = (last[0] << RATE_FRAC) + last[1] * params.rate_x
+                    if time_fx + (slack << RATE_FRAC) < spacing:
+                        self.error(f"flow {flow}: launch at {time} breaks GCRA(X,0)")
+                    if time_fx + (slack << RATE_FRAC) < tat - (params.tau << RATE_FRAC):
+                        self.error(f"flow {flow}: launch at {time} breaks GCRA(T,tau)")
+                tat = time_fx if tat is None else max(time_fx, tat)
+                tat += length * params.rate_t
+                last = (time, length)
+
+    # =========================================================================
+    # Counters
+    # =========================================================================
+
+    async def check_counters(self, registers, legs=(0, 1), exact_flow_leg=True):
+        model = self.model
+        wanted = []
+        for leg in legs:
+            for index in Rx:
+                if index in (Rx.BUF_OVERFLOW, Rx.DESC_OVERFLOW):
+                    continue
+                wanted.append((Group.LEG, index, leg, 0))
+        for flow in self.flows:
+            if exact_flow_leg:
+                for leg in legs:
+                    for index in FlowLeg:
+                        wanted.append((Group.FLOW_LEG, index, leg, flow))
+            for index in (Flow.RESYNC, Flow.TS_JUMP, Flow.FLUSHED):
+                wanted.append((Group.FLOW, index, 0, flow))
+        for group, index, leg, flow in wanted:
+            value = await registers.counter(group, index, leg, flow)
+            expect = model.counters.get(group, index, leg, flow)
+            if value != expect:
+                self.error(f"counter {Group(group).name}/{index.name} leg {leg} flow {flow}: "
+                           f"{value} instead of {expect}")
+
+        # Transmit counters follow what the port saw
+        packets = defaultdict(int)
+        octets = defaultdict(int)
+        for frame in self.env.tx:
+            flow = self.flow_of(frame)
+            if flow is not None:
+                packets[flow] += 1
+                octets[flow] += len(frame.data)
+        for flow in self.flows:
+            value = await registers.counter(Group.FLOW, Flow.TX_PACKETS, 0, flow)
+            if value != packets[flow]:
+                self.error(f"flow {flow}: FC_TX_PACKETS {value}, port saw {packets[flow]}")
+            value = await registers.counter(Group.FLOW, Flow.TX_BYTES, 0, flow)
+            if value != octets[flow]:
+                self.error(f"flow {flow}: FC_TX_BYTES {value}, port saw {octets[flow]}")
+
+    def finish(self):
+        for violation in self.env.violations:
+            self.error(violation)
+        assert not self.errors, f"{len(self.errors)} scoreboard errors, first: {self.errors[0]}"
+
+
+# =============================================================================
+# Scenario runner
+# =============================================================================
+
+async def run_schedule(env, schedule, drain_ns=8_000):
+    """Play a schedule and wait until the block has drained."""
+    await env.play(schedule)
+    await env.wait_cycles(drain_ns * 12 // 25)
+
+
+async def check_all(env, scoreboard, registers, capture=None, conformance=True, counters=True,
+                    required=True):
+    scoreboard.run_model()
+    scoreboard.check_delivery(required=required)
+    scoreboard.check_memory()
+    if capture is not None:
+        scoreboard.check_capture(capture)
+    if conformance:
+        scoreboard.check_port_conformance()
+    if counters:
+        await scoreboard.check_counters(registers)
+    scoreboard.finish()
