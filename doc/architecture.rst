@@ -214,9 +214,10 @@ port pacer's next start has been reached and the egress is ready.
 A departure feeds back into the flow's GCRA state. The regulator computes the
 next TDT and G from the stored products and, if the regulator buffer holds a
 packet, enters it or arms its timer. This loop from a departure to the flow's
-next entry takes at most 12 cycles, because the next packet is already in
-the shaper with its products, and needs no round trip to the playout. It
-limits a single flow to about 40 Mpps. G subtracts λ, the shortest entry to
+next entry takes 6 cycles, because the next packet is already in the shaper
+with its products, and needs no round trip to the playout. Together with the
+11 cycles from entry to the earliest extraction it limits a single flow to
+32 Mpps. G subtracts λ, the shortest entry to
 departure time, in place of the one slot of "An ATM Traffic Shaper for
 Delay-Sensitive and Delay-Insensitive VBR Services", Section 3.2, so the
 pipeline's own delay does not slow a flow below its rate.

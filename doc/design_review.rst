@@ -101,7 +101,7 @@ fixes are specified in the interface specification.
      - High
      - The regulator holds one released packet per flow with its GCRA
        products computed ahead, so the next entry follows a departure within
-       12 cycles. A single flow is limited to about 40 Mpps, as specified.
+       6 cycles. A single flow is limited to 32 Mpps, as specified.
      - Test not written yet
    * - 10
      - Descriptor queues of 16 entries cover only 190 ns at 128 bytes, so a

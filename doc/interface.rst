@@ -939,7 +939,7 @@ regulator updates the flow's state:
     G = max{ADT + ⌈L × RATE_X⌉, ⌈TDT − TAU⌉} − λ
 
 λ is the shortest time from entry to departure, a constant of the design
-(LAMBDA_NS, 8 ns). It takes
+(LAMBDA_NS, 20 ns). It takes
 the place of the one slot that the reference document subtracts in its
 eligible time, so no packet departs earlier than GCRA allows. A departure with
 ADT > due is overdue, counted in FC_OVERDUE and sets IRQ_STATUS bit OVERDUE.
@@ -956,24 +956,29 @@ EXTRACT_CYCLES = 4 cycles. Its ADT is ``now`` at extraction, and no packet is
 extracted while now < ET + λ. The port pacer then advances, keeping the
 fraction:
 
-    next_start = max{next_start, ADT} + (L + PORT_OVERHEAD) × PORT_RATE
+    next_start = max{next_start, ADT − 4} + (L + PORT_OVERHEAD) × PORT_RATE
 
-The pacer keeps the scheduler from sending faster than the port. next_start
-is zero after reset, and a change of PORT_RATE or PORT_OVERHEAD applies from
-the next departure.
+The pacer keeps the scheduler from sending faster than the port over any
+busy period. The 4 ns (PACER_SLACK_NS) cover the step of ``now``, so a
+backlogged port is filled at its full rate although extractions fall on
+whole cycles. next_start is zero after reset, and a change of PORT_RATE or
+PORT_OVERHEAD applies from the next departure.
 
 12.4 Limits of the shaper
 -------------------------
 
-After a departure the regulator needs up to FLOW_LOOP_CYCLES = 12 cycles to
-compute the flow's next G and enter its next packet. A single flow can thus
-depart about once every 12 cycles, about 40 Mpps, which is line rate for
-frames of about 300 bytes and up.
+After a departure the regulator needs FLOW_LOOP_CYCLES = 6 cycles to compute
+the flow's next G and return the packet's credit, and a later packet of the
+same flow can be extracted no sooner than 15 cycles after the previous one. A
+single flow is therefore limited to 32 Mpps, which is line rate for frames
+of about 370 bytes and up, and line rate at 128-byte frames (84.5 Mpps)
+needs at least three flows.
 
-The departure granularity is 16 ns. A packet that meets no other packet in
-the scheduler and finds the port pacer and the egress ready departs less than
-16 ns after G + λ. The long-run rate of such a flow equals 1/RATE_T bytes per
-ns when TAU is at least the departure granularity and L × RATE_T exceeds
+An entered packet can be extracted no sooner than 11 cycles after its entry
+(22 to 33 ns). The departure granularity is 33 ns: a packet that meets no
+other packet in the scheduler and finds the port pacer and the egress ready
+departs less than 33 ns after G + λ. The long-run rate of such a flow equals
+1/RATE_T bytes per ns when TAU is at least 34 ns and L × RATE_T exceeds
 ⌈L × RATE_X⌉ by at least the departure granularity. With a smaller TAU the
 recursion drops the rounding of each late departure, as it does in the
 reference document.
@@ -1230,7 +1235,7 @@ properties below:
   window of the old stream cannot be told apart from the old stream.
 - For STALE_WINDOW after a resync, a packet of the new stream that maps under
   the previous offset to within N below the resync point is dropped as stale.
-- A single flow cannot exceed about 40 Mpps (Section 12.4).
+- A single flow cannot exceed 32 Mpps (Section 12.4).
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
   then map above H, so packets that the other leg had already delivered are
@@ -1254,5 +1259,5 @@ Writes outstanding                             128 (85 needed at 500 ns with bot
 Scheduler extractions                          One in 4 cycles, 120 M/s (84.5 M/s needed)
 Descriptors into the lookup                    One per cycle, 480 M/s (169 M/s needed)
 Leg buffer and descriptor queue                A write stall of 1.5 µs at 128-byte frames
-Single flow                                    About 40 Mpps
+Single flow                                    32 Mpps
 ============================================== ===============================================

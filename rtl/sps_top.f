@@ -6,6 +6,7 @@ regs/sps_regs_pkg.sv
 merge/sps_merge_pkg.sv
 playout/sps_playout_pkg.sv
 egress/sps_egress_pkg.sv
+shaper/sps_shaper_pkg.sv
 common/sps_rst_sync.sv
 common/sps_ram_1r1w.sv
 common/sps_ram_1rw.sv
@@ -21,6 +22,11 @@ merge/sps_merge_order.sv
 merge/sps_slot_manager.sv
 merge/sps_merge.sv
 shaper/sps_pqueue.sv
+shaper/sps_shaper_mul.sv
+shaper/sps_shaper_release.sv
+shaper/sps_regulator.sv
+shaper/sps_scheduler.sv
+shaper/sps_shaper.sv
 playout/sps_time_map.sv
 playout/sps_present_plane.sv
 playout/sps_play_pick.sv

@@ -79,9 +79,13 @@ package sps_pkg;
 
   // Shortest scheduler entry to departure time in ns. The shaper never
   // extracts a packet earlier than LAMBDA_NS after its entry.
-  localparam int unsigned LAMBDA_NS       = 8;
+  localparam int unsigned LAMBDA_NS       = 20;
   localparam int unsigned EXTRACT_CYCLES  = 4;
-  localparam int unsigned FLOW_LOOP_CYCLES = 12;
+  localparam int unsigned FLOW_LOOP_CYCLES = 6;
+
+  // The port pacer restarts from ADT - PACER_SLACK_NS after an idle port, so
+  // that extraction on the 2 or 3 ns steps of now loses no port time.
+  localparam int unsigned PACER_SLACK_NS  = 4;
 
   // ===========================================================================
   // Flow commands

@@ -213,7 +213,7 @@ module sps_counter_bank
     s2_data_q <= sum;
     s3_data_q <= s2_data_q;
     if (s1_valid_q && s1_read_q) begin
-      done_data_q <= base[s1_index_q];
+      done_data_q <= (32'(s1_index_q) < COUNTERS) ? base[s1_index_q] : '0;
     end
   end
 

@@ -518,7 +518,8 @@ module sps_regs
   // Register images
   // ===========================================================================
 
-  logic [AXIL_DATA_W-1:0] image[ADDR_COUNT];
+  // Sized to every code of the address name, so no read passes its end
+  logic [AXIL_DATA_W-1:0] image[2**$bits(reg_addr_e)];
 
   always_comb begin
     image = '{default: '0};

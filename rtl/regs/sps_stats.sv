@@ -264,7 +264,7 @@ module sps_stats
       end
       leg_done_q <= leg_read;
       if (leg_read) begin
-        leg_data_q <= leg_count_q[req_leg_q][req_index_q];
+        leg_data_q <= (req_index_q < 4'(NUM_LEG_COUNTERS)) ? leg_count_q[req_leg_q][req_index_q] : '0;
       end
     end
   end

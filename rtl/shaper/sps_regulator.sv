@@ -1,0 +1,687 @@
+// =============================================================================
+// sps_regulator.sv : GCRA regulator, regulator buffers and timers
+// =============================================================================
+
+module sps_regulator
+  import sps_pkg::*;
+  import sps_shaper_pkg::*;
+(
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic [TIME_W-1:0] now_i,
+  input  logic              init_busy_i,
+  input  logic [FLOW_W-1:0] init_addr_i,
+  output logic              timer_init_done_o,
+
+  // From the release stage
+  input logic                      arrive_valid_i,
+  input logic         [FLOW_W-1:0] arrive_flow_i,
+  input logic                      buffer_valid_i,
+  input logic         [FLOW_W-1:0] buffer_flow_i,
+  input buffer_t                   buffer_i,
+  input logic                      event_valid_i,
+  input flow_event_t               event_i,
+  input logic                      param_valid_i,
+  input logic         [FLOW_W-1:0] param_flow_i,
+  input sched_param_t              param_i,
+
+  // Departures from the scheduler; period and peak follow one cycle later
+  input logic              depart_issue_i,
+  input logic [FLOW_W-1:0] depart_flow_i,
+  input logic [TIME_W-1:0] depart_adt_i,
+  input logic [PROD_W-1:0] depart_period_i,
+  input logic [PEAK_W-1:0] depart_peak_i,
+
+  // Entries into the scheduler
+  output logic   entry_valid_o,
+  output entry_t entry_o,
+
+  output logic                  credit_valid_o,
+  output logic  [   FLOW_W-1:0] credit_flow_o,
+  output logic                  free_valid_o,
+  output free_t                 free_o,
+  input  logic                  free_ready_i,
+  output logic  [NUM_FLOWS-1:0] holding_o,
+  output logic                  disable_done_valid_o,
+  output logic  [   FLOW_W-1:0] disable_done_flow_o
+);
+
+  `include "sps_assert.svh"
+
+  stage1_t                   m1_q;
+  stage2_t                   m2_q;
+  stage3_t                   m3_q;
+  stage4_t                   m4_q;
+  stage5_t                   m5_q;
+
+  // ===========================================================================
+  // Flow memories
+  // ===========================================================================
+
+  logic                      issue_valid;
+  event_e                    issue_kind;
+  logic         [FLOW_W-1:0] issue_flow;
+  gcra_t                     gcra_rd;
+  buffer_t                   buffer_rd;
+  sched_param_t              param_rd;
+  logic                      gcra_wr_en;
+  gcra_t                     gcra_wr_data;
+
+  sps_ram_1r1w #(
+    .DEPTH(NUM_FLOWS),
+    .WIDTH($bits(buffer_t))
+  ) u_buffer_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (issue_valid),
+    .rd_addr_i(issue_flow),
+    .rd_data_o(buffer_rd),
+    .wr_en_i  (init_busy_i || buffer_valid_i),
+    .wr_addr_i(init_busy_i ? init_addr_i : buffer_flow_i),
+    .wr_data_i(init_busy_i ? '0 : buffer_i)
+  );
+
+  sps_ram_1r1w #(
+    .DEPTH(NUM_FLOWS),
+    .WIDTH($bits(sched_param_t))
+  ) u_param_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (issue_valid),
+    .rd_addr_i(issue_flow),
+    .rd_data_o(param_rd),
+    .wr_en_i  (init_busy_i || param_valid_i),
+    .wr_addr_i(init_busy_i ? init_addr_i : param_flow_i),
+    .wr_data_i(init_busy_i ? '0 : param_i)
+  );
+
+  sps_ram_1r1w #(
+    .DEPTH(NUM_FLOWS),
+    .WIDTH($bits(gcra_t))
+  ) u_gcra_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (issue_valid),
+    .rd_addr_i(issue_flow),
+    .rd_data_o(gcra_rd),
+    .wr_en_i  (init_busy_i || gcra_wr_en),
+    .wr_addr_i(init_busy_i ? init_addr_i : m5_q.flow),
+    .wr_data_i(init_busy_i ? '0 : gcra_wr_data)
+  );
+
+  // ===========================================================================
+  // Event issue
+  // ===========================================================================
+
+  // One event enters the flow pipeline per cycle: a departure first, then the
+  // near timer, then the regulator timer, then the release and command queue.
+  // Any other event waits while a departure of its flow is in the pipeline,
+  // because it reads the GCRA state that the departure writes last. A timer
+  // left over from before a disable can fire while its flow departs.
+  logic                                    queue_valid;
+  flow_event_t                             queue_head;
+  logic                                    queue_ready;
+  logic                                    queue_push_ready;
+  logic        [$clog2(EVENT_DEPTH+1)-1:0] queue_count;
+  logic                                    queue_pop;
+  logic                                    near_issue;
+  logic                                    timer_pop;
+
+  sps_ram_fifo #(
+    .DEPTH(EVENT_DEPTH),
+    .WIDTH($bits(flow_event_t))
+  ) u_event_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(event_valid_i),
+    .push_data_i (event_i),
+    .push_ready_o(queue_push_ready),
+    .pop_valid_o (queue_valid),
+    .pop_data_o  (queue_head),
+    .pop_ready_i (queue_ready),
+    .count_o     (queue_count)
+  );
+
+  // Departures still in the pipeline
+  logic [4:0]             departing_valid;
+  logic [4:0][FLOW_W-1:0] departing_flow;
+
+  assign departing_valid = {
+    m5_q.valid && (m5_q.kind == EV_DEPART),
+    m4_q.valid && (m4_q.kind == EV_DEPART),
+    m3_q.valid && (m3_q.kind == EV_DEPART),
+    m2_q.valid && (m2_q.kind == EV_DEPART),
+    m1_q.valid && (m1_q.kind == EV_DEPART)
+  };
+  assign departing_flow = {m5_q.flow, m4_q.flow, m3_q.flow, m2_q.flow, m1_q.flow};
+
+  function automatic logic departing(input logic [4:0] valid, input logic [4:0][FLOW_W-1:0] flows,
+                                     input logic [FLOW_W-1:0] flow);
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned i = 0; i < 5; i++) begin
+      hit = hit || (valid[i] && (flows[i] == flow));
+    end
+    return hit;
+  endfunction
+
+  // Near timer and regulator timer, defined below
+  logic              near_valid_q;
+  logic [FLOW_W-1:0] near_flow_q;
+  logic              timer_min_valid;
+  logic [FLOW_W-1:0] timer_min_id;
+
+  assign queue_pop = queue_valid && !depart_issue_i && !near_issue && !timer_pop && !departing(
+      departing_valid, departing_flow, queue_head.flow
+  );
+  assign queue_ready = queue_pop;
+
+  always_comb begin
+    issue_valid = 1'b1;
+    issue_kind  = EV_DEPART;
+    issue_flow  = depart_flow_i;
+    if (depart_issue_i) begin
+      issue_kind = EV_DEPART;
+      issue_flow = depart_flow_i;
+    end else if (near_issue) begin
+      issue_kind = EV_TIMER;
+      issue_flow = near_flow_q;
+    end else if (timer_pop) begin
+      issue_kind = EV_TIMER;
+      issue_flow = timer_min_id;
+    end else if (queue_pop) begin
+      issue_kind = queue_head.kind;
+      issue_flow = queue_head.flow;
+    end else begin
+      issue_valid = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Departure feedback and eligibility
+  // ===========================================================================
+
+  // M2: TDT kept or reset to ADT, plus the period, and
+  // B = ADT + ceil(L x rate_x) - LAMBDA. For other events B carries the stored
+  // G, so one eligibility test serves all events.
+  logic              m2_depart;
+  logic [TIME_W-1:0] m2_tdt_int;
+  logic [FRAC_W-1:0] m2_tdt_frac;
+
+  assign m2_depart   = (m2_q.kind == EV_DEPART);
+  assign m2_tdt_int  = m2_q.gcra.tdt[FIXED_W-1:FRAC_W];
+  assign m2_tdt_frac = m2_q.gcra.tdt[FRAC_W-1:0];
+
+  // M2 also forms floor(TDT - tau - LAMBDA) for both choices, so M3 only
+  // rounds up: A = ceil(TDT - tau) - LAMBDA.
+  sfixed_t m2_lower_keep;
+  sfixed_t m2_lower_reset;
+  sfixed_t m2_tau_lambda;
+
+  stime_t  m2_peak;
+  stime_t  m2_b;
+
+  assign m2_peak = stime_t'($signed(m2_q.peak));
+  assign m2_b = m2_depart ? stime_t'(m2_q.adt) + m2_peak : stime_t'(m2_q.gcra.earliest);
+
+  assign m2_tau_lambda = sfixed_t'({m2_q.param.tau_lambda, FRAC_W'(0)});
+  assign m2_lower_keep = sfixed_t'(m2_q.gcra.tdt) + sfixed_t'(m2_q.period) - m2_tau_lambda;
+  assign m2_lower_reset = sfixed_t'({m2_q.adt, FRAC_W'(0)}) + sfixed_t'(m2_q.period)
+                        - m2_tau_lambda;
+
+  // M3: ceil(TDT) and A for both choices
+  logic [TIME_W-1:0] m3_ceil_keep;
+  logic [TIME_W-1:0] m3_ceil_reset;
+  logic              m3_frac_keep;
+  logic              m3_frac_reset;
+
+  assign m3_frac_keep  = (m3_q.tdt_keep[FRAC_W-1:0] != '0);
+  assign m3_frac_reset = (m3_q.tdt_reset[FRAC_W-1:0] != '0);
+  assign m3_ceil_keep  = m3_q.tdt_keep[FIXED_W-1:FRAC_W] + TIME_W'(m3_frac_keep);
+  assign m3_ceil_reset = m3_q.tdt_reset[FIXED_W-1:FRAC_W] + TIME_W'(m3_frac_reset);
+
+  // M4: every comparison with now, for both choices of the TDT
+  stime_t now_s;
+  stime_t delta_s;
+  stime_t release_s;
+  stime_t due_keep_s;
+  stime_t due_reset_s;
+  stime_t near_limit;
+
+  assign now_s       = stime_t'(now_i);
+  assign delta_s     = stime_t'(m4_q.param.delta);
+  assign release_s   = stime_t'(m4_q.packet.release_time);
+  assign due_keep_s  = stime_t'(m4_q.due_keep);
+  assign due_reset_s = stime_t'(m4_q.due_reset);
+  assign near_limit  = now_s + stime_t'(NEAR_NS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_q <= '0;
+      m2_q <= '0;
+      m3_q <= '0;
+      m4_q <= '0;
+      m5_q <= '0;
+    end else begin
+      m1_q <= '{valid: issue_valid, kind: issue_kind, flow : issue_flow, adt: depart_adt_i};
+
+      m2_q <= '{
+          valid: m1_q.valid,
+          kind: m1_q.kind,
+          flow : m1_q.flow,
+          adt: m1_q.adt,
+          gcra: gcra_rd,
+          packet: buffer_rd,
+          param: param_rd,
+          period: depart_period_i,
+          peak: depart_peak_i
+      };
+
+      m3_q <= '{
+          valid: m2_q.valid,
+          kind: m2_q.kind,
+          flow : m2_q.flow,
+          sel: m2_depart && (m2_q.adt > m2_tdt_int),
+          tdt_keep: m2_q.gcra.tdt + FIXED_W'(m2_q.period),
+          tdt_reset: {m2_q.adt, FRAC_W'(0)} + FIXED_W'(m2_q.period),
+          floor_keep: stime_t'(m2_lower_keep >>> FRAC_W),
+          floor_reset: stime_t'(m2_lower_reset >>> FRAC_W),
+          b: m2_b,
+          ceil_tdt: m2_tdt_int + TIME_W'(m2_tdt_frac != '0),
+          earliest: m2_q.gcra.earliest,
+          packet: m2_q.packet,
+          param: m2_q.param
+      };
+
+      m4_q <= '{
+          valid: m3_q.valid,
+          kind: m3_q.kind,
+          flow : m3_q.flow,
+          sel: m3_q.sel,
+          a_keep: m3_q.floor_keep + stime_t'(m3_frac_keep),
+          a_reset: m3_q.floor_reset + stime_t'(m3_frac_reset),
+          b: m3_q.b,
+          due_keep: (m3_q.kind == EV_DEPART) ? m3_ceil_keep : m3_q.ceil_tdt,
+          due_reset: m3_ceil_reset,
+          tdt_new: m3_q.sel ? m3_q.tdt_reset : m3_q.tdt_keep,
+          earliest: m3_q.earliest,
+          packet: m3_q.packet,
+          param: m3_q.param
+      };
+
+      m5_q <= '{
+          valid: m4_q.valid,
+          kind: m4_q.kind,
+          flow : m4_q.flow,
+          sel: m4_q.sel,
+          ge_keep: now_s >= m4_q.a_keep,
+          ge_reset: now_s >= m4_q.a_reset,
+          ge_b: now_s >= m4_q.b,
+          ge_release: now_s >= release_s,
+          keep_over_b: m4_q.a_keep >= m4_q.b,
+          reset_over_b: m4_q.a_reset >= m4_q.b,
+          late_keep: (due_keep_s - now_s - delta_s) > 0,
+          late_reset: (due_reset_s - now_s - delta_s) > 0,
+          near_keep: m4_q.a_keep <= near_limit,
+          near_reset: m4_q.a_reset <= near_limit,
+          near_b: m4_q.b <= near_limit,
+          near_release: release_s <= near_limit,
+          a_keep: m4_q.a_keep,
+          a_reset: m4_q.a_reset,
+          b: m4_q.b,
+          idd_keep: IDD_W'(m4_q.due_keep - now_i),
+          idd_reset: IDD_W'(m4_q.due_reset - now_i),
+          due_keep: m4_q.due_keep[DUE_W-1:0],
+          due_reset: m4_q.due_reset[DUE_W-1:0],
+          due_delta: now_i[DUE_W-1:0] + DUE_W'(m4_q.param.delta),
+          entry_time: now_i,
+          tdt_new: m4_q.tdt_new,
+          earliest: m4_q.earliest,
+          packet: m4_q.packet,
+          param: m4_q.param
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  logic   [NUM_FLOWS-1:0] in_sched_q;
+  logic   [NUM_FLOWS-1:0] buffered_q;
+  logic   [NUM_FLOWS-1:0] first_q;
+  logic   [NUM_FLOWS-1:0] arrived_q;
+
+  logic                   m5_depart;
+  logic                   m5_release;
+  logic                   m5_timer;
+  logic                   m5_enable;
+  logic                   m5_disable;
+  logic                   in_sched;
+  logic                   buffered;
+  logic                   first;
+  logic                   holds;
+  logic                   room;
+  logic                   g_passed;
+  logic                   eligible;
+  logic                   enter;
+  logic                   wait_timer;
+  logic                   discard;
+  stime_t                 g_new;
+  logic   [   TIME_W-1:0] g_value;
+  logic   [   TIME_W-1:0] wait_time;
+  logic                   wait_near;
+  logic                   tdt_late;
+  logic   [    IDD_W-1:0] idd;
+  logic   [    DUE_W-1:0] due;
+
+  assign m5_depart  = m5_q.valid && (m5_q.kind == EV_DEPART);
+  assign m5_release = m5_q.valid && (m5_q.kind == EV_RELEASE);
+  assign m5_timer   = m5_q.valid && (m5_q.kind == EV_TIMER);
+  assign m5_enable  = m5_q.valid && (m5_q.kind == EV_ENABLE);
+  assign m5_disable = m5_q.valid && (m5_q.kind == EV_DISABLE);
+
+  assign in_sched   = in_sched_q[m5_q.flow];
+  assign buffered   = buffered_q[m5_q.flow];
+  assign first      = first_q[m5_q.flow];
+
+  // G after a departure, else the stored G
+  always_comb begin
+    if (m5_q.sel) begin
+      g_new = m5_q.reset_over_b ? m5_q.a_reset : m5_q.b;
+    end else begin
+      g_new = m5_q.keep_over_b ? m5_q.a_keep : m5_q.b;
+    end
+    if (m5_q.kind != EV_DEPART) begin
+      g_value = m5_q.earliest;
+    end else if (g_new < 0) begin
+      g_value = '0;
+    end else begin
+      g_value = TIME_W'(g_new);
+    end
+  end
+
+  always_comb begin
+    if (m5_q.kind != EV_DEPART) begin
+      g_passed  = m5_q.ge_b;
+      wait_near = m5_q.near_b;
+    end else if (m5_q.sel) begin
+      g_passed  = m5_q.ge_reset && m5_q.ge_b;
+      wait_near = m5_q.reset_over_b ? m5_q.near_reset : m5_q.near_b;
+    end else begin
+      g_passed  = m5_q.ge_keep && m5_q.ge_b;
+      wait_near = m5_q.keep_over_b ? m5_q.near_keep : m5_q.near_b;
+    end
+    if (first || g_passed) begin
+      wait_time = m5_q.packet.release_time;
+      wait_near = m5_q.near_release;
+    end else begin
+      wait_time = g_value;
+    end
+  end
+
+  assign holds      = m5_release || ((m5_depart || m5_timer) && buffered);
+  assign room       = m5_depart || !in_sched;
+  assign eligible   = m5_q.ge_release && (first || g_passed);
+  assign enter      = holds && room && eligible;
+  assign wait_timer = holds && room && !eligible;
+  assign discard    = m5_disable && buffered;
+
+  // The initial due date is the larger of ceil(TDT) - ET and delta
+  assign tdt_late   = !first && (m5_q.sel ? m5_q.late_reset : m5_q.late_keep);
+
+  always_comb begin
+    if (!tdt_late) begin
+      idd = IDD_W'(m5_q.param.delta);
+      due = m5_q.due_delta;
+    end else if (m5_q.sel) begin
+      idd = m5_q.idd_reset;
+      due = m5_q.due_reset;
+    end else begin
+      idd = m5_q.idd_keep;
+      due = m5_q.due_keep;
+    end
+  end
+
+  assign gcra_wr_en = m5_depart || (enter && first);
+  assign gcra_wr_data = m5_depart ?
+      '{tdt: m5_q.tdt_new, earliest: g_value}
+      : '{tdt: {m5_q.entry_time, FRAC_W'(0)}, earliest: m5_q.earliest};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_sched_q <= '0;
+      buffered_q <= '0;
+      first_q    <= '1;
+      arrived_q  <= '0;
+    end else begin
+      if (m5_q.valid) begin
+        if (enter) begin
+          in_sched_q[m5_q.flow] <= 1'b1;
+          buffered_q[m5_q.flow] <= 1'b0;
+          first_q[m5_q.flow]    <= 1'b0;
+        end else begin
+          if (m5_depart) begin
+            in_sched_q[m5_q.flow] <= 1'b0;
+          end
+          if (m5_release) begin
+            buffered_q[m5_q.flow] <= 1'b1;
+          end
+          if (discard) begin
+            buffered_q[m5_q.flow] <= 1'b0;
+          end
+          if (m5_enable) begin
+            first_q[m5_q.flow] <= 1'b1;
+          end
+        end
+        if (m5_release) begin
+          arrived_q[m5_q.flow] <= 1'b0;
+        end
+      end
+      if (arrive_valid_i) begin
+        arrived_q[arrive_flow_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign holding_o = arrived_q | buffered_q | in_sched_q;
+
+  // ===========================================================================
+  // Entry, credit and disable
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_o        <= 1'b0;
+      entry_o              <= '0;
+      credit_valid_o       <= 1'b0;
+      credit_flow_o        <= '0;
+      disable_done_valid_o <= 1'b0;
+      disable_done_flow_o  <= '0;
+    end else begin
+      entry_valid_o <= enter;
+      entry_o <= '{
+          flow : m5_q.flow,
+          class_two: m5_q.param.class_two,
+          key: {due, ~idd},
+          packet: '{
+              ext_seq: m5_q.packet.ext_seq,
+              slot: m5_q.packet.slot,
+              length: m5_q.packet.length,
+              period: m5_q.packet.period,
+              peak: m5_q.packet.peak,
+              port_time: m5_q.packet.port_time
+          }
+      };
+      credit_valid_o <= enter;
+      credit_flow_o <= m5_q.flow;
+      disable_done_valid_o <= m5_disable;
+      disable_done_flow_o <= m5_q.flow;
+    end
+  end
+
+  // A flow frees at most one buffered packet per disable, and cannot be
+  // enabled again until that release has left, so the queue never fills.
+  discard_t                            discard_data;
+  discard_t                            discard_head;
+  logic                                discard_push_ready;
+  logic     [$clog2(FREE_DEPTH+1)-1:0] discard_count;
+
+  assign discard_data = '{flow : m5_q.flow, ext_seq: m5_q.packet.ext_seq, slot: m5_q.packet.slot};
+
+  sps_ram_fifo #(
+    .DEPTH(FREE_DEPTH),
+    .WIDTH($bits(discard_t))
+  ) u_free_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(discard),
+    .push_data_i (discard_data),
+    .push_ready_o(discard_push_ready),
+    .pop_valid_o (free_valid_o),
+    .pop_data_o  (discard_head),
+    .pop_ready_i (free_ready_i),
+    .count_o     (discard_count)
+  );
+
+  assign free_o = '{
+          flow : discard_head.flow,
+          ext_seq: discard_head.ext_seq,
+          slot: discard_head.slot,
+          word: 1'b0,
+          mask: '0,
+          advance: 1'b0
+      };
+
+  // ===========================================================================
+  // Timers
+  // ===========================================================================
+
+  // A wait shorter than NEAR_NS goes to the near register, which fires
+  // without the queue's latency; any other wait arms the flow's timer leaf.
+  logic [     TIME_W-1:0] near_time_q;
+  logic                   near_ready_q;
+  logic                   near_load;
+  logic                   timer_arm_q;
+  logic [     FLOW_W-1:0] timer_arm_flow_q;
+  logic [TIMER_KEY_W-1:0] timer_arm_key_q;
+  logic                   timer_ready;
+  logic                   timer_min_class;
+  logic [TIMER_KEY_W-1:0] timer_min_key;
+  logic                   timer_due_q;
+  logic [     FLOW_W-1:0] timer_due_flow_q;
+  logic [TIMER_KEY_W-1:0] timer_wait;
+  logic [     TIME_W-1:0] near_wait;
+
+  assign near_issue = near_ready_q && !depart_issue_i && !departing(
+      departing_valid, departing_flow, near_flow_q
+  );
+  assign near_load = wait_timer && wait_near && (!near_valid_q || near_issue);
+  assign near_wait = near_time_q - now_i - TIME_W'(PREDICT_NS);
+  assign timer_wait = timer_min_key - now_i[TIMER_KEY_W-1:0] - TIMER_KEY_W'(PREDICT_NS);
+  assign timer_pop  = timer_due_q && timer_min_valid && (timer_min_id == timer_due_flow_q)
+                   && !depart_issue_i && !near_issue
+                   && !departing(
+      departing_valid, departing_flow, timer_min_id
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_valid_q     <= 1'b0;
+      near_flow_q      <= '0;
+      near_time_q      <= '0;
+      near_ready_q     <= 1'b0;
+      timer_arm_q      <= 1'b0;
+      timer_arm_flow_q <= '0;
+      timer_arm_key_q  <= '0;
+      timer_due_q      <= 1'b0;
+      timer_due_flow_q <= '0;
+    end else begin
+      if (near_load) begin
+        near_valid_q <= 1'b1;
+        near_flow_q  <= m5_q.flow;
+        near_time_q  <= wait_time;
+      end else if (near_issue) begin
+        near_valid_q <= 1'b0;
+      end
+      near_ready_q <= near_valid_q && !near_issue && !near_load
+                   && (near_wait[TIME_W-1] || (near_wait == '0));
+
+      timer_arm_q <= wait_timer && !near_load;
+      timer_arm_flow_q <= m5_q.flow;
+      timer_arm_key_q <= wait_time[TIMER_KEY_W-1:0];
+
+      timer_due_q      <= timer_min_valid && !timer_pop
+                       && (timer_wait[TIMER_KEY_W-1] || (timer_wait == '0));
+      timer_due_flow_q <= timer_min_id;
+    end
+  end
+
+  sps_pqueue #(
+    .LEAVES(NUM_FLOWS),
+    .KEY_W (TIMER_KEY_W)
+  ) u_timer (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .upd_valid_i(timer_arm_q),
+    .upd_ready_o(timer_ready),
+    .upd_id_i   (timer_arm_flow_q),
+    .upd_set_i  (1'b1),
+    .upd_class_i(1'b0),
+    .upd_key_i  (timer_arm_key_q),
+    .pop_i      (timer_pop),
+    .min_valid_o(timer_min_valid),
+    .min_id_o   (timer_min_id),
+    .min_class_o(timer_min_class),
+    .min_key_o  (timer_min_key),
+    .init_done_o(timer_init_done_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifdef SPS_ASSERTIONS_ON
+  // Shadows of EDD occupancy and of the credit owed per released packet
+  logic [NUM_FLOWS-1:0] edd_shadow_q;
+  logic [NUM_FLOWS-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edd_shadow_q <= '0;
+      owed_q       <= '0;
+    end else begin
+      if (depart_issue_i) begin
+        edd_shadow_q[depart_flow_i] <= 1'b0;
+      end
+      if (enter) begin
+        edd_shadow_q[m5_q.flow] <= 1'b1;
+      end
+      if (enter || discard) begin
+        owed_q[m5_q.flow] <= 1'b0;
+      end
+      if (arrive_valid_i) begin
+        owed_q[arrive_flow_i] <= 1'b1;
+      end
+    end
+  end
+
+  `SPS_ASSERT(a_reg_one_in_sched, enter |-> !edd_shadow_q[m5_q.flow])
+  `SPS_ASSERT(a_reg_depart_in_sched, depart_issue_i |-> edd_shadow_q[depart_flow_i])
+  `SPS_ASSERT(a_reg_credit_once, enter |-> owed_q[m5_q.flow])
+  `SPS_ASSERT(a_reg_discard_owed, discard |-> owed_q[m5_q.flow])
+  `SPS_ASSERT(a_reg_release_unowed, arrive_valid_i |-> !owed_q[arrive_flow_i])
+`endif
+
+  `SPS_ASSERT(a_reg_queue_room, event_valid_i |-> queue_push_ready)
+  `SPS_ASSERT(a_reg_queue_bound, 32'(queue_count) <= 3 * NUM_FLOWS)
+  `SPS_ASSERT(a_reg_free_bound, 32'(discard_count) <= NUM_FLOWS)
+  `SPS_ASSERT(a_reg_free_room, discard |-> discard_push_ready)
+  `SPS_ASSERT(a_reg_timer_ready, timer_arm_q |-> timer_ready)
+  `SPS_ASSERT(a_reg_timer_class, timer_min_valid |-> !timer_min_class)
+  `SPS_ASSERT(a_reg_release_room, m5_release |-> !buffered)
+  `SPS_ASSERT(a_reg_idd_range, enter && tdt_late |-> (idd <= m5_q.param.tau_lambda))
+  `SPS_ASSERT_HANDSHAKE(a_reg_free, free_valid_o, free_ready_i, free_o)
+  `SPS_ASSERT_KNOWN(a_reg_credit_known, credit_valid_o)
+  `SPS_ASSERT_KNOWN(a_reg_entry_known, entry_valid_o)
+  `SPS_ASSERT_KNOWN(a_reg_free_known, free_valid_o)
+  `SPS_ASSERT_KNOWN(a_reg_disable_known, disable_done_valid_o)
+
+endmodule

@@ -1,0 +1,309 @@
+// =============================================================================
+// sps_scheduler.sv : two-class EDD queue, extraction and port pacer
+// =============================================================================
+
+module sps_scheduler
+  import sps_pkg::*;
+  import sps_shaper_pkg::*;
+(
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic [TIME_W-1:0] now_i,
+  input  logic              init_busy_i,
+  input  logic [FLOW_W-1:0] init_addr_i,
+  output logic              edd_init_done_o,
+
+  // Entries from the regulator
+  input logic   entry_valid_i,
+  input entry_t entry_i,
+
+  // Departure feedback; period and peak follow one cycle after the issue
+  output logic              depart_issue_o,
+  output logic [FLOW_W-1:0] depart_flow_o,
+  output logic [TIME_W-1:0] depart_adt_o,
+  output logic [PROD_W-1:0] depart_period_o,
+  output logic [PEAK_W-1:0] depart_peak_o,
+
+  // Egress
+  output logic    depart_valid_o,
+  output depart_t depart_o,
+  input  logic    depart_ready_i,
+
+  output logic          cnt_valid_o,
+  output shaper_count_t cnt_o
+);
+
+  `include "sps_assert.svh"
+
+  localparam int unsigned HISTORY  = 10;
+  localparam int unsigned STEP_W   = 8;
+  localparam int unsigned WINDOW_W = 16;
+
+  // ===========================================================================
+  // EDD queue and packet records
+  // ===========================================================================
+
+  logic                   edd_ready;
+  logic                   edd_pop;
+  logic                   edd_min_valid;
+  logic   [   FLOW_W-1:0] edd_min_id;
+  logic                   edd_min_class;
+  logic   [EDD_KEY_W-1:0] edd_min_key;
+  sched_t                 record;
+
+  sps_pqueue #(
+    .LEAVES(NUM_FLOWS),
+    .KEY_W (EDD_KEY_W)
+  ) u_edd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .upd_valid_i(entry_valid_i),
+    .upd_ready_o(edd_ready),
+    .upd_id_i   (entry_i.flow),
+    .upd_set_i  (1'b1),
+    .upd_class_i(entry_i.class_two),
+    .upd_key_i  (entry_i.key),
+    .pop_i      (edd_pop),
+    .min_valid_o(edd_min_valid),
+    .min_id_o   (edd_min_id),
+    .min_class_o(edd_min_class),
+    .min_key_o  (edd_min_key),
+    .init_done_o(edd_init_done_o)
+  );
+
+  sps_ram_1r1w #(
+    .DEPTH(NUM_FLOWS),
+    .WIDTH($bits(sched_t))
+  ) u_record_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (edd_pop),
+    .rd_addr_i(edd_min_id),
+    .rd_data_o(record),
+    .wr_en_i  (init_busy_i || entry_valid_i),
+    .wr_addr_i(init_busy_i ? init_addr_i : entry_i.flow),
+    .wr_data_i(init_busy_i ? '0 : entry_i.packet)
+  );
+
+  // ===========================================================================
+  // Extraction
+  // ===========================================================================
+
+  // The conditions are registered one cycle ahead. A head shown in cycle c
+  // entered the scheduler in cycle c - 11 or earlier, so when time advanced
+  // LAMBDA_NS over the last ten cycles no head needs its own check; else the
+  // head's entry time is checked against the key, one cycle late.
+  logic [   DUE_W-1:0]               head_due;
+  logic [   IDD_W-1:0]               head_idd;
+  logic [   DUE_W-1:0]               head_sojourn;
+  logic [ HISTORY-1:0][WINDOW_W-1:0] history_q;
+  logic [WINDOW_W-1:0]               window;
+  logic                              window_ok_q;
+  logic                              exact_ok_q;
+  logic [  FLOW_W-1:0]               exact_flow_q;
+  logic                              lambda_ok;
+  logic [         2:0]               gap_q;
+  logic                              pace_ok;
+  logic [  STEP_W-1:0]               step;
+  logic [  STEP_W-1:0]               now_low_q;
+  logic [         2:0]               reach_q;
+  logic                              pending_q;
+
+  assign head_due = edd_min_key[EDD_KEY_W-1:IDD_W];
+  assign head_idd = ~edd_min_key[IDD_W-1:0];
+  assign head_sojourn = now_i[DUE_W-1:0] - (head_due - DUE_W'(head_idd));
+  assign window = now_i[WINDOW_W-1:0] - history_q[HISTORY-1];
+  assign lambda_ok = window_ok_q || (exact_ok_q && (edd_min_id == exact_flow_q));
+
+  // Pacer compares were made against the previous cycle's time plus 0, 2 and
+  // 3 ns; the step to this cycle's time picks the one that holds.
+  assign step = now_i[STEP_W-1:0] - now_low_q;
+  assign pace_ok = reach_q[0] || ((step >= STEP_W'(2)) && reach_q[1])
+                || ((step >= STEP_W'(3)) && reach_q[2]);
+
+  assign edd_pop = !init_busy_i && edd_min_valid && depart_ready_i && !pending_q
+                && (32'(gap_q) >= EXTRACT_CYCLES) && pace_ok && lambda_ok;
+
+  assign depart_issue_o = edd_pop;
+  assign depart_flow_o = edd_min_id;
+  assign depart_adt_o = now_i;
+  assign depart_period_o = record.period;
+  assign depart_peak_o = record.peak;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q    <= '0;
+      window_ok_q  <= 1'b0;
+      exact_ok_q   <= 1'b0;
+      exact_flow_q <= '0;
+      gap_q        <= 3'(EXTRACT_CYCLES);
+      now_low_q    <= '0;
+    end else begin
+      history_q    <= {history_q[HISTORY-2:0], now_i[WINDOW_W-1:0]};
+      window_ok_q  <= (32'(window) >= LAMBDA_NS);
+      exact_ok_q   <= edd_min_valid && !head_sojourn[DUE_W-1] && (32'(head_sojourn) >= LAMBDA_NS);
+      exact_flow_q <= edd_min_id;
+      now_low_q    <= now_i[STEP_W-1:0];
+      if (edd_pop) begin
+        gap_q <= 3'd1;
+      end else if (32'(gap_q) < EXTRACT_CYCLES) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Departure
+  // ===========================================================================
+
+  logic              popped_q;
+  logic [FLOW_W-1:0] popped_flow_q;
+  logic [TIME_W-1:0] adt_q;
+  logic              overdue;
+
+  assign overdue = ($signed(now_i[DUE_W-1:0] - head_due) > 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      popped_q       <= 1'b0;
+      popped_flow_q  <= '0;
+      adt_q          <= '0;
+      depart_valid_o <= 1'b0;
+      depart_o       <= '0;
+      pending_q      <= 1'b0;
+      cnt_valid_o    <= 1'b0;
+      cnt_o          <= '0;
+    end else begin
+      popped_q      <= edd_pop;
+      popped_flow_q <= edd_min_id;
+      adt_q         <= now_i;
+      cnt_valid_o   <= edd_pop && overdue;
+      cnt_o.flow    <= edd_min_id;
+
+      if (popped_q) begin
+        depart_valid_o <= 1'b1;
+        depart_o <= '{
+            flow : popped_flow_q,
+            ext_seq: record.ext_seq,
+            slot: record.slot,
+            length: record.length,
+            adt: adt_q
+        };
+      end else if (depart_ready_i) begin
+        depart_valid_o <= 1'b0;
+      end
+      pending_q <= edd_pop || popped_q || (depart_valid_o && !depart_ready_i);
+    end
+  end
+
+  // ===========================================================================
+  // Port pacer
+  // ===========================================================================
+
+  // next_start = max{next_start, ADT - slack} + (L + overhead) x port rate.
+  // The new value is ready three cycles after the pop, in time for the next.
+  logic [FIXED_W-1:0] next_start_q;
+  logic [ PROD_W-1:0] port_time_q;
+  logic [ TIME_W-1:0] adt2_q;
+  logic               pace1_q;
+  logic               pace2_q;
+  logic               pace_sel_q;
+  logic [FIXED_W-1:0] keep_start_q;
+  logic [FIXED_W-1:0] reset_start_q;
+  logic [FIXED_W-1:0] start_view;
+  logic [ TIME_W:0]   adt_slack;
+
+  assign adt_slack = {1'b0, adt_q} - (TIME_W + 1)'(PACER_SLACK_NS);
+
+  function automatic logic reaches(input logic [TIME_W-1:0] now, input int unsigned ahead,
+                                   input logic [FIXED_W-1:0] start);
+    stime_t margin;
+    margin = stime_t'(now) + stime_t'(ahead) - stime_t'(start[FIXED_W-1:FRAC_W])
+           - stime_t'(start[FRAC_W-1:0] != '0);
+    return margin >= 0;
+  endfunction
+
+  assign start_view = !pace2_q ? next_start_q : (pace_sel_q ? reset_start_q : keep_start_q);
+
+  // The compares run on all three candidates and the result is selected, to
+  // keep the selection out of the 66-bit compare path
+  logic [2:0] reach_hold;
+  logic [2:0] reach_keep;
+  logic [2:0] reach_reset;
+
+  assign reach_hold = {
+    reaches(now_i, 3, next_start_q),
+    reaches(now_i, 2, next_start_q),
+    reaches(now_i, 0, next_start_q)
+  };
+  assign reach_keep = {
+    reaches(now_i, 3, keep_start_q),
+    reaches(now_i, 2, keep_start_q),
+    reaches(now_i, 0, keep_start_q)
+  };
+  assign reach_reset = {
+    reaches(now_i, 3, reset_start_q),
+    reaches(now_i, 2, reset_start_q),
+    reaches(now_i, 0, reset_start_q)
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_start_q  <= '0;
+      port_time_q   <= '0;
+      adt2_q        <= '0;
+      pace1_q       <= 1'b0;
+      pace2_q       <= 1'b0;
+      pace_sel_q    <= 1'b0;
+      keep_start_q  <= '0;
+      reset_start_q <= '0;
+      reach_q       <= '0;
+    end else begin
+      pace1_q       <= popped_q;
+      port_time_q   <= record.port_time;
+      adt2_q        <= adt_slack[TIME_W] ? '0 : adt_slack[TIME_W-1:0];
+
+      pace2_q       <= pace1_q;
+      pace_sel_q    <= adt2_q > next_start_q[FIXED_W-1:FRAC_W];
+      keep_start_q  <= next_start_q + FIXED_W'(port_time_q);
+      reset_start_q <= {adt2_q, FRAC_W'(0)} + FIXED_W'(port_time_q);
+
+      next_start_q  <= start_view;
+      reach_q       <= !pace2_q ? reach_hold : (pace_sel_q ? reach_reset : reach_keep);
+    end
+  end
+
+  // The class only orders the queue
+  logic unused_class;
+
+  assign unused_class = edd_min_class;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifdef SPS_ASSERTIONS_ON
+  logic [3:0] since_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= '1;
+    end else if (edd_pop) begin
+      since_q <= 4'd1;
+    end else if (since_q != '1) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  `SPS_ASSERT(a_sched_spacing, edd_pop |-> (32'(since_q) >= EXTRACT_CYCLES))
+  `SPS_ASSERT(a_sched_lambda,
+              edd_pop |-> !head_sojourn[DUE_W-1] && (32'(head_sojourn) >= LAMBDA_NS))
+  `SPS_ASSERT(a_sched_pacer, edd_pop |-> reaches(now_i, 0, next_start_q))
+`endif
+
+  `SPS_ASSERT(a_sched_entry_ready, entry_valid_i |-> edd_ready)
+  `SPS_ASSERT(a_sched_ready_held, depart_valid_o |-> depart_ready_i)
+  `SPS_ASSERT_HANDSHAKE(a_sched_depart, depart_valid_o, depart_ready_i, depart_o)
+  `SPS_ASSERT_KNOWN(a_sched_depart_known, depart_valid_o)
+  `SPS_ASSERT_KNOWN(a_sched_cnt_known, cnt_valid_o)
+
+endmodule

@@ -1,0 +1,208 @@
+// =============================================================================
+// sps_shaper_pkg.sv : shaper internal sizes, records and events
+// =============================================================================
+
+package sps_shaper_pkg;
+
+  import sps_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Fixed-point times carry the rate's 32 fraction bits
+  localparam int unsigned FRAC_W     = RATE_FRAC_W;
+  localparam int unsigned FIXED_W    = TIME_W + FRAC_W;
+  localparam int unsigned PROD_W     = LEN_W + RATE_W;
+  localparam int unsigned PROD_INT_W = PROD_W - FRAC_W;
+  localparam int unsigned PEAK_W     = PROD_INT_W + 1;
+  localparam int unsigned SIGNED_W   = TIME_W + 2;
+
+  // EDD key: due date, then the initial due date inverted. The due date is
+  // compared serially, so queued due dates must lie within 2^47 ns of each
+  // other. Equal due dates sort by a larger initial due date first, which is
+  // the earlier entry. The initial due date is at most tau + LAMBDA_NS.
+  localparam int unsigned DUE_W       = 48;
+  localparam int unsigned IDD_W       = TAU_W + 1;
+  localparam int unsigned EDD_KEY_W   = DUE_W + IDD_W;
+  localparam int unsigned TIMER_KEY_W = 48;
+
+  // A regulator timer closer than NEAR_NS waits in the near register. A timer
+  // fires PREDICT_NS early, because its event reaches the eligibility test
+  // five cycles later and time advances at least 2 ns per cycle.
+  localparam int unsigned NEAR_NS    = 40;
+  localparam int unsigned PREDICT_NS = 10;
+
+  localparam int unsigned EVENT_DEPTH = 2048;
+  localparam int unsigned FREE_DEPTH  = NUM_FLOWS;
+
+  // ===========================================================================
+  // Per-flow records
+  // ===========================================================================
+
+  typedef struct packed {
+    logic             class_two;
+    logic [TAU_W-1:0] delta;
+    logic [IDD_W-1:0] tau_lambda;
+  } sched_param_t;
+
+  typedef struct packed {
+    logic              vlan_en;
+    logic [RATE_W-1:0] rate_x;
+    logic [RATE_W-1:0] rate_t;
+  } rate_param_t;
+
+  // Packet in the regulator buffer. period is L x rate_t, port_time is
+  // (L + overhead) x port rate, both with 32 fraction bits; peak is
+  // ceil(L x rate_x) - LAMBDA_NS, signed.
+  typedef struct packed {
+    logic [EXT_W-1:0]  ext_seq;
+    logic [SLOT_W-1:0] slot;
+    logic [LEN_W-1:0]  length;
+    logic [TIME_W-1:0] release_time;
+    logic [PROD_W-1:0] period;
+    logic [PEAK_W-1:0] peak;
+    logic [PROD_W-1:0] port_time;
+  } buffer_t;
+
+  // Packet in the EDD queue
+  typedef struct packed {
+    logic [EXT_W-1:0]  ext_seq;
+    logic [SLOT_W-1:0] slot;
+    logic [LEN_W-1:0]  length;
+    logic [PROD_W-1:0] period;
+    logic [PEAK_W-1:0] peak;
+    logic [PROD_W-1:0] port_time;
+  } sched_t;
+
+  typedef struct packed {
+    logic [FIXED_W-1:0] tdt;
+    logic [TIME_W-1:0]  earliest;
+  } gcra_t;
+
+  // Signed times, with room for a difference of two times
+  typedef logic signed [SIGNED_W-1:0]        stime_t;
+  typedef logic signed [SIGNED_W+FRAC_W-1:0] sfixed_t;
+
+  // ===========================================================================
+  // Flow events
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    EV_RELEASE = 3'd0,
+    EV_ENABLE  = 3'd1,
+    EV_DISABLE = 3'd2,
+    EV_TIMER   = 3'd3,
+    EV_DEPART  = 3'd4
+  } event_e;
+
+  typedef struct packed {
+    event_e            kind;
+    logic [FLOW_W-1:0] flow;
+  } flow_event_t;
+
+  // Entry into the EDD queue
+  typedef struct packed {
+    logic [FLOW_W-1:0]    flow;
+    logic                 class_two;
+    logic [EDD_KEY_W-1:0] key;
+    sched_t               packet;
+  } entry_t;
+
+  // ===========================================================================
+  // Regulator pipeline stages
+  // ===========================================================================
+
+  // The keep and reset fields hold both outcomes of max{ADT, TDT} until the
+  // choice (sel) can be applied without lengthening a compare.
+
+  typedef struct packed {
+    logic              valid;
+    event_e            kind;
+    logic [FLOW_W-1:0] flow;
+    logic [TIME_W-1:0] adt;
+  } stage1_t;
+
+  typedef struct packed {
+    logic              valid;
+    event_e            kind;
+    logic [FLOW_W-1:0] flow;
+    logic [TIME_W-1:0] adt;
+    gcra_t             gcra;
+    buffer_t           packet;
+    sched_param_t      param;
+    logic [PROD_W-1:0] period;
+    logic [PEAK_W-1:0] peak;
+  } stage2_t;
+
+  typedef struct packed {
+    logic               valid;
+    event_e             kind;
+    logic [FLOW_W-1:0]  flow;
+    logic               sel;
+    logic [FIXED_W-1:0] tdt_keep;
+    logic [FIXED_W-1:0] tdt_reset;
+    stime_t             floor_keep;
+    stime_t             floor_reset;
+    stime_t             b;
+    logic [TIME_W-1:0]  ceil_tdt;
+    logic [TIME_W-1:0]  earliest;
+    buffer_t            packet;
+    sched_param_t       param;
+  } stage3_t;
+
+  typedef struct packed {
+    logic               valid;
+    event_e             kind;
+    logic [FLOW_W-1:0]  flow;
+    logic               sel;
+    stime_t             a_keep;
+    stime_t             a_reset;
+    stime_t             b;
+    logic [TIME_W-1:0]  due_keep;
+    logic [TIME_W-1:0]  due_reset;
+    logic [FIXED_W-1:0] tdt_new;
+    logic [TIME_W-1:0]  earliest;
+    buffer_t            packet;
+    sched_param_t       param;
+  } stage4_t;
+
+  typedef struct packed {
+    logic               valid;
+    event_e             kind;
+    logic [FLOW_W-1:0]  flow;
+    logic               sel;
+    logic               ge_keep;
+    logic               ge_reset;
+    logic               ge_b;
+    logic               ge_release;
+    logic               keep_over_b;
+    logic               reset_over_b;
+    logic               late_keep;
+    logic               late_reset;
+    logic               near_keep;
+    logic               near_reset;
+    logic               near_b;
+    logic               near_release;
+    stime_t             a_keep;
+    stime_t             a_reset;
+    stime_t             b;
+    logic [IDD_W-1:0]   idd_keep;
+    logic [IDD_W-1:0]   idd_reset;
+    logic [DUE_W-1:0]   due_keep;
+    logic [DUE_W-1:0]   due_reset;
+    logic [DUE_W-1:0]   due_delta;
+    logic [TIME_W-1:0]  entry_time;
+    logic [FIXED_W-1:0] tdt_new;
+    logic [TIME_W-1:0]  earliest;
+    buffer_t            packet;
+    sched_param_t       param;
+  } stage5_t;
+
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    logic [EXT_W-1:0]  ext_seq;
+    logic [SLOT_W-1:0] slot;
+  } discard_t;
+
+endpackage
