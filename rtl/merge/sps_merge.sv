@@ -288,8 +288,10 @@ module sps_merge
   logic         [FLOW_W-1:0] flow6;
   logic                      leg6;
   release_t                  release6;
+  outcome_e                  outcome6;
   slot_op_e                  slot_op;
   logic                      order_count;
+  logic                      order_restart;
   logic                      order_clear;
   slot_result_t              slot_result;
   logic         [LOST_W-1:0] order_lost;
@@ -312,8 +314,11 @@ module sps_merge
     end
   end
 
-  assign order_count = state_valid && state_out.claim;
-  assign order_clear = state_valid && (kind6 == EV_COMMAND) && (cmd6 == FLOW_CMD_ENABLE);
+  // Claims and late drops update the per-leg highest
+  assign outcome6      = state_out.outcome;
+  assign order_count   = state_valid && (state_out.claim || (outcome6 == OUT_LATE));
+  assign order_restart = state_valid && ((outcome6 == OUT_RESYNC) || (outcome6 == OUT_RESYNC_FAR));
+  assign order_clear   = state_valid && (kind6 == EV_COMMAND) && (cmd6 == FLOW_CMD_ENABLE);
 
   sps_slot_manager u_slot_manager (
       .clk_i      (clk_i),
@@ -336,6 +341,7 @@ module sps_merge
       .init_i        (init_q),
       .init_addr_i   (init_addr_q),
       .count_i       (order_count),
+      .restart_i     (order_restart),
       .clear_i       (order_clear),
       .flow_i        (flow6),
       .leg_i         (leg6),
@@ -384,11 +390,13 @@ module sps_merge
   carry_t   carry10;
   outcome_e outcome10;
   logic     claims10;
+  logic     ordered10;
 
   assign carry10 = carry_q[LAST_STAGE];
   assign outcome10 = outcome_q[LAST_STAGE];
   assign claims10  = (outcome10 == OUT_START) || (outcome10 == OUT_WINDOW)
                    || (outcome10 == OUT_RESYNC);
+  assign ordered10 = claims10 || (outcome10 == OUT_LATE);
 
   assign dec_valid_o = out_valid_q[LAST_STAGE]
                      && ((carry10.kind == EV_PACKET) || (carry10.kind == EV_COMMAND));
@@ -421,11 +429,11 @@ module sps_merge
     cnt_o.duplicate    = claims10 && slot_result.duplicate;
     cnt_o.overrun      = claims10 && slot_result.overrun;
     cnt_o.late         = (outcome10 == OUT_LATE);
-    cnt_o.too_far      = (outcome10 == OUT_TOO_FAR);
+    cnt_o.too_far      = (outcome10 == OUT_TOO_FAR) || (outcome10 == OUT_RESYNC_FAR);
     cnt_o.stale        = (outcome10 == OUT_STALE);
-    cnt_o.out_of_order = claims10 && out_of_order_q;
-    cnt_o.lost         = claims10 ? lost_q : '0;
-    cnt_o.resync       = (outcome10 == OUT_RESYNC);
+    cnt_o.out_of_order = ordered10 && out_of_order_q;
+    cnt_o.lost         = ordered10 ? lost_q : '0;
+    cnt_o.resync       = (outcome10 == OUT_RESYNC) || (outcome10 == OUT_RESYNC_FAR);
     cnt_o.disabled     = (outcome10 == OUT_DISABLED);
   end
 

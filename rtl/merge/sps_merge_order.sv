@@ -13,8 +13,9 @@ module sps_merge_order
     input logic              init_i,
     input logic [FLOW_W-1:0] init_addr_i,
 
-    // Claiming packet or flow enable
+    // Counted packet, resync or flow enable
     input logic              count_i,
+    input logic              restart_i,
     input logic              clear_i,
     input logic [FLOW_W-1:0] flow_i,
     input logic              leg_i,
@@ -32,7 +33,9 @@ module sps_merge_order
   // ===========================================================================
 
   logic                    o7_count_q;
+  logic                    o7_restart_q;
   logic                    o7_clear_q;
+  logic                    o7_writes;
   logic       [FLOW_W-1:0] o7_flow_q;
   logic                    o7_leg_q;
   logic       [ EXT_W-1:0] o7_ext_q;
@@ -54,6 +57,7 @@ module sps_merge_order
   // Memory
   // ===========================================================================
 
+  logic                    writes;
   leg_order_t              order_rd;
   logic                    order_wr;
   logic       [FLOW_W-1:0] order_wr_addr;
@@ -68,7 +72,7 @@ module sps_merge_order
       .WIDTH(LEG_ORDER_W)
   ) u_order_ram (
       .clk_i    (clk_i),
-      .rd_en_i  (count_i || clear_i),
+      .rd_en_i  (writes),
       .rd_addr_i(flow_i),
       .rd_data_o(order_rd),
       .wr_en_i  (order_wr),
@@ -80,27 +84,28 @@ module sps_merge_order
   // Stage 6: read
   // ===========================================================================
 
-  logic writes;
-
-  assign writes = count_i || clear_i;
+  assign writes    = count_i || restart_i || clear_i;
+  assign o7_writes = o7_count_q || o7_restart_q || o7_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      o7_count_q <= 1'b0;
-      o7_clear_q <= 1'b0;
-      o7_flow_q  <= '0;
-      o7_leg_q   <= 1'b0;
-      o7_ext_q   <= '0;
-      o7_near1_q <= 1'b0;
-      o7_near2_q <= 1'b0;
+      o7_count_q   <= 1'b0;
+      o7_restart_q <= 1'b0;
+      o7_clear_q   <= 1'b0;
+      o7_flow_q    <= '0;
+      o7_leg_q     <= 1'b0;
+      o7_ext_q     <= '0;
+      o7_near1_q   <= 1'b0;
+      o7_near2_q   <= 1'b0;
     end else begin
-      o7_count_q <= count_i;
-      o7_clear_q <= clear_i;
-      o7_flow_q  <= flow_i;
-      o7_leg_q   <= leg_i;
-      o7_ext_q   <= ext_i;
-      o7_near1_q <= writes && (o7_count_q || o7_clear_q) && (o7_flow_q == flow_i);
-      o7_near2_q <= writes && o8_write_q && (o8_flow_q == flow_i);
+      o7_count_q   <= count_i;
+      o7_restart_q <= restart_i;
+      o7_clear_q   <= clear_i;
+      o7_flow_q    <= flow_i;
+      o7_leg_q     <= leg_i;
+      o7_ext_q     <= ext_i;
+      o7_near1_q   <= writes && o7_writes && (o7_flow_q == flow_i);
+      o7_near2_q   <= writes && o8_write_q && (o8_flow_q == flow_i);
     end
   end
 
@@ -126,14 +131,16 @@ module sps_merge_order
 
   assign gap = o7_ext_q - current.high[o7_leg_q];
 
+  // A resync empties both legs before its own packet is checked
   always_comb begin
     updated      = current;
     jump         = 1'b0;
     out_of_order = 1'b0;
-    if (o7_clear_q) begin
+    if (o7_clear_q || o7_restart_q) begin
       updated = '0;
-    end else if (o7_count_q) begin
-      if (!current.valid[o7_leg_q]) begin
+    end
+    if (o7_count_q) begin
+      if (!updated.valid[o7_leg_q]) begin
         updated.valid[o7_leg_q] = 1'b1;
         updated.high[o7_leg_q]  = o7_ext_q;
       end else if (!gap[EXT_W-1] && (gap != '0)) begin
@@ -154,7 +161,7 @@ module sps_merge_order
       o8_out_of_order_q <= 1'b0;
       o8_gap_q          <= '0;
     end else begin
-      o8_write_q        <= o7_count_q || o7_clear_q;
+      o8_write_q        <= o7_writes;
       o8_flow_q         <= o7_flow_q;
       o8_state_q        <= updated;
       o8_jump_q         <= jump;
@@ -194,11 +201,12 @@ module sps_merge_order
   // Assertions
   // ===========================================================================
 
-  `SPS_ASSERT(a_order_one_op, !(count_i && clear_i))
-  `SPS_ASSERT(a_order_no_op_in_init, init_i |-> !count_i && !clear_i)
+  `SPS_ASSERT(a_order_one_op, !(clear_i && (count_i || restart_i)))
+  `SPS_ASSERT(a_order_no_op_in_init, init_i |-> !writes)
   `SPS_COVER(c_order_near1, o7_count_q && o7_near1_q)
   `SPS_COVER(c_order_near2, o7_count_q && !o7_near1_q && o7_near2_q)
   `SPS_COVER(c_order_lost, o8_jump_q && (o8_gap_q > 32'd1))
+  `SPS_COVER(c_order_restart, o7_restart_q && o7_count_q)
 
 `ifdef SPS_ASSERTIONS_ON
   leg_order_t shadow_q[NUM_FLOWS];
@@ -213,7 +221,7 @@ module sps_merge_order
 
   assign last_written = (o8_write_q && (o8_flow_q == o7_flow_q)) ? o8_state_q : shadow_q[o7_flow_q];
 
-  `SPS_ASSERT(a_order_forwarding, (o7_count_q || o7_clear_q) |-> (current == last_written))
+  `SPS_ASSERT(a_order_forwarding, o7_writes |-> (current == last_written))
 `endif
 
 endmodule

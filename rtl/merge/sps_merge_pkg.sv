@@ -110,18 +110,19 @@ package sps_merge_pkg;
   // ===========================================================================
 
   typedef enum logic [3:0] {
-    OUT_NONE     = 4'd0,
-    OUT_MISS     = 4'd1,
-    OUT_DISABLED = 4'd2,
-    OUT_START    = 4'd3,
-    OUT_STALE    = 4'd4,
-    OUT_NEW_SSRC = 4'd5,
-    OUT_LATE     = 4'd6,
-    OUT_TOO_FAR  = 4'd7,
-    OUT_WINDOW   = 4'd8,
-    OUT_RESYNC   = 4'd9,
-    OUT_COMMAND  = 4'd10,
-    OUT_FREE     = 4'd11
+    OUT_NONE       = 4'd0,
+    OUT_MISS       = 4'd1,
+    OUT_DISABLED   = 4'd2,
+    OUT_START      = 4'd3,
+    OUT_STALE      = 4'd4,
+    OUT_NEW_SSRC   = 4'd5,
+    OUT_LATE       = 4'd6,
+    OUT_TOO_FAR    = 4'd7,
+    OUT_WINDOW     = 4'd8,
+    OUT_RESYNC     = 4'd9,
+    OUT_COMMAND    = 4'd10,
+    OUT_FREE       = 4'd11,
+    OUT_RESYNC_FAR = 4'd12
   } outcome_e;
 
   typedef struct packed {

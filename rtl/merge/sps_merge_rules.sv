@@ -127,6 +127,36 @@ module sps_merge_rules
   assign trigger     = !run_repeat && (count_new >= k_eff) && (!late_new || other_quiet);
 
   // ===========================================================================
+  // Resync mapping
+  // ===========================================================================
+
+  logic [SEQ_W-1:0] high_resync;
+  logic [SEQ_W-1:0] offset_resync;
+  logic [SEQ_W-1:0] high_minus_seq;
+  logic             resync_far;
+
+  assign high_minus_seq = state_i.high_rel - event_i.seq;
+
+  // The resync packet lands count_new past H. Each choice of count_new is
+  // added in parallel, so the run compares only select among the sums.
+  always_comb begin
+    if (!run_extend) begin
+      high_resync   = state_i.high_rel + 1'b1;
+      offset_resync = high_minus_seq + 1'b1;
+    end else if (run_grows) begin
+      high_resync   = state_i.high_rel + SEQ_W'(run.count) + 1'b1;
+      offset_resync = high_minus_seq + SEQ_W'(run.count) + 1'b1;
+    end else begin
+      high_resync   = state_i.high_rel + SEQ_W'(run.count);
+      offset_resync = high_minus_seq + SEQ_W'(run.count);
+    end
+  end
+
+  // A resync packet that lands at or past B + N is dropped as too far, and
+  // the new mapping stands with H unchanged.
+  assign resync_far = (high_resync >= ring_size_i);
+
+  // ===========================================================================
   // Outcome
   // ===========================================================================
 
@@ -146,7 +176,7 @@ module sps_merge_rules
       end else if (stale) begin
         outcome_o = OUT_STALE;
       end else if (candidate && trigger) begin
-        outcome_o = OUT_RESYNC;
+        outcome_o = resync_far ? OUT_RESYNC_FAR : OUT_RESYNC;
       end else if (!same_ssrc) begin
         outcome_o = OUT_NEW_SSRC;
       end else if (late) begin
@@ -171,9 +201,6 @@ module sps_merge_rules
   // ===========================================================================
 
   logic        [SEQ_W-1:0] high_window;
-  logic        [SEQ_W-1:0] high_resync;
-  logic        [SEQ_W-1:0] offset_resync;
-  logic        [SEQ_W-1:0] high_minus_seq;
   logic        [SEQ_W-1:0] free_delta;
   logic                    free_moves;
   logic        [EXT_W-1:0] base_minus_next;
@@ -184,22 +211,6 @@ module sps_merge_rules
   assign distance_signed = distance;
   assign high_signed     = state_i.high_rel;
   assign high_window     = (distance_signed > high_signed) ? distance : state_i.high_rel;
-  assign high_minus_seq  = state_i.high_rel - event_i.seq;
-
-  // The resync packet lands count_new past H. Each choice of count_new is
-  // added in parallel, so the run compares only select among the sums.
-  always_comb begin
-    if (!run_extend) begin
-      high_resync   = state_i.high_rel + 1'b1;
-      offset_resync = high_minus_seq + 1'b1;
-    end else if (run_grows) begin
-      high_resync   = state_i.high_rel + SEQ_W'(run.count) + 1'b1;
-      offset_resync = high_minus_seq + SEQ_W'(run.count) + 1'b1;
-    end else begin
-      high_resync   = state_i.high_rel + SEQ_W'(run.count);
-      offset_resync = high_minus_seq + SEQ_W'(run.count);
-    end
-  end
 
   assign base_minus_next = state_i.base - free_next_i;
   assign free_moves      = event_i.free_advance && !event_i.free_word && base_minus_next[EXT_W-1];
@@ -233,18 +244,20 @@ module sps_merge_rules
         state_o.seen_valid[leg] = 1'b1;
         state_o.seen_time[leg]  = event_i.stamp;
       end
-      OUT_RESYNC: begin
-        state_o.prev_valid      = 1'b1;
-        state_o.prev_differs    = !same_ssrc;
-        state_o.prev_ssrc       = state_i.ssrc;
-        state_o.ssrc            = event_i.ssrc;
-        state_o.prev_rel        = SEQ_W'(state_i.offset_rel - state_i.high_rel - 1'b1);
-        state_o.offset_rel      = offset_resync;
-        state_o.high_rel        = high_resync;
-        state_o.resync_time     = event_i.stamp;
-        state_o.run             = '0;
-        state_o.seen_valid[leg] = 1'b1;
-        state_o.seen_time[leg]  = event_i.stamp;
+      OUT_RESYNC, OUT_RESYNC_FAR: begin
+        state_o.prev_valid   = 1'b1;
+        state_o.prev_differs = !same_ssrc;
+        state_o.prev_ssrc    = state_i.ssrc;
+        state_o.ssrc         = event_i.ssrc;
+        state_o.prev_rel     = SEQ_W'(state_i.offset_rel - state_i.high_rel - 1'b1);
+        state_o.offset_rel   = offset_resync;
+        state_o.resync_time  = event_i.stamp;
+        state_o.run          = '0;
+        if (outcome_o == OUT_RESYNC) begin
+          state_o.high_rel        = high_resync;
+          state_o.seen_valid[leg] = 1'b1;
+          state_o.seen_time[leg]  = event_i.stamp;
+        end
       end
       OUT_COMMAND: begin
         if (event_i.cmd == FLOW_CMD_ENABLE) begin
@@ -276,12 +289,12 @@ module sps_merge_rules
     if (outcome_o == OUT_START) begin
       ext_base_o = {{(EXT_W - SEQ_W) {event_i.seq[SEQ_W-1]}}, event_i.seq};
       ext_rel_o  = '0;
-    end else if (outcome_o == OUT_RESYNC) begin
+    end else if ((outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESYNC_FAR)) begin
       ext_rel_o = {1'b0, high_resync};
     end
   end
 
-  assign resync_set_o = (outcome_o == OUT_RESYNC);
+  assign resync_set_o = (outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESYNC_FAR);
 
   always_comb begin
     seen_set_o = '0;

@@ -429,6 +429,7 @@ module sps_merge_state
   `SPS_COVER(c_state_fwd3, s2_valid_q && s2_match5)
   `SPS_COVER(c_state_fwd4, s2_valid_q && !s2_match5 && s2_match6)
   `SPS_COVER(c_state_resync, s5_resync_set_q)
+  `SPS_COVER(c_state_resync_far, s5_outcome_q == OUT_RESYNC_FAR)
 
 `ifdef SPS_ASSERTIONS_ON
   // H stays between B - 1 and B + 2^15 - 1, the range the window tests rely on
@@ -437,6 +438,13 @@ module sps_merge_state
   assign high_in_range = !s5_state_q.high_rel[SEQ_W-1] || (s5_state_q.high_rel == '1);
 
   `SPS_ASSERT(a_state_high_in_range, s5_write_q && s5_state_q.started |-> high_in_range)
+
+  // A packet is claimed only inside the window [B, B + N)
+  logic [REL_W-1:0] claim_limit;
+
+  assign claim_limit = REL_W'(ring_size(s5_ring_q.ring_log));
+
+  `SPS_ASSERT(a_state_claim_in_window, s5_claim_q |-> (s5_ext_rel_q < claim_limit))
 
   // Every event must see the last state written to its flow. The shadow
   // holds every write that reached the RAM, and the event just ahead is

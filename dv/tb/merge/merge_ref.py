@@ -209,6 +209,7 @@ class MergeRef:
             late_by = (state.base - ext) & MASK32
             if late_by < ring:
                 cnt.late = True
+                self._order(pkt, state, ext, cnt)
                 return dec, cnt
             reason, late_run = "late", True
         elif not serial_lt(ext, (state.base + ring) & MASK32):
@@ -221,11 +222,16 @@ class MergeRef:
         if self._candidate(state, pkt, late_run, now):
             cnt.resync = True
             ext = self._extend(state.high, pkt.seq, state.offset)
+            if not serial_lt(ext, (state.base + ring) & MASK32):
+                dec.ext = ext
+                cnt.too_far = True
+                return dec, cnt
             self._claim(pkt, state, ext, dec, cnt, now)
             dec.resync = dec.kind == DEC_ACCEPT
             return dec, cnt
         if reason == "late":
             cnt.late = True
+            self._order(pkt, state, ext, cnt)
         elif reason == "too_far":
             cnt.too_far = True
         return dec, cnt
@@ -277,13 +283,11 @@ class MergeRef:
         state.resync_point = (state.high + 1) & MASK32
         state.resync_time = now
         state.runs = [None, None]
+        state.leg_high = [None, None]
         return True
 
-    def _claim(self, pkt, state, ext, dec, cnt, now):
-        flow = pkt.flow
-        state.seen[pkt.leg] = now
-        state.high = serial_max(state.high, ext)
-
+    @staticmethod
+    def _order(pkt, state, ext, cnt):
         high = state.leg_high[pkt.leg]
         if high is None:
             state.leg_high[pkt.leg] = ext
@@ -292,6 +296,12 @@ class MergeRef:
             state.leg_high[pkt.leg] = ext
         else:
             cnt.out_of_order = True
+
+    def _claim(self, pkt, state, ext, dec, cnt, now):
+        flow = pkt.flow
+        state.seen[pkt.leg] = now
+        state.high = serial_max(state.high, ext)
+        self._order(pkt, state, ext, cnt)
 
         slot = self.slot_of(flow, ext)
         lap = ext >> self.rings[flow][1] & 1

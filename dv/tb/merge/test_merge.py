@@ -142,8 +142,8 @@ async def silent_leg_returns(dut):
     assert all(got[s] == "late" for s in range(1120, 1130)), got
     assert all(got[s] == "accepted" for s in lost), got
     assert all(got[s] == "duplicate" for s in range(1130, 1170) if s not in lost), got
-    first = [r for r in env.packet_results()[since:] if r.item.seq == 1130][0]
-    assert first.count["lost"] == 1130 - 1049 - 1
+    first = [r for r in env.packet_results()[since:] if r.item.seq == 1120][0]
+    assert first.count["lost"] == 1120 - 1049 - 1
     assert not any(r.decision["resync"] for r in env.packet_results())
 
 
@@ -504,10 +504,56 @@ async def window_boundaries(dut):
         env.send(70, 0, seq, SSRC_A)
     await env.drain()
     got = outcomes(env, since)
-    assert got == ["accepted", "too_far", "accepted", "late", "late", "late", "accepted", "stale",
+    assert got == ["accepted", "too_far", "accepted", "late", "late", "late", "too_far", "stale",
                    "stale", "too_far"], got
+
+    # The late run maps 100 to H + K = 133, past B + N = 132, so the resync
+    # stands but its packet is dropped
     resync = env.packet_results()[since + 6]
-    assert resync.decision["resync"] == 1 and resync.decision["ext_seq"] == 133
+    assert resync.count["resync"] == 1 and resync.decision["resync"] == 0
+
+
+@cocotb.test()
+async def resync_lands_too_far(dut):
+    """N = 16, K = 2: a too-far run resyncs while the window is full, so its
+    packet maps to H + K at or past B + N and is dropped as too far."""
+    env = MergeEnv(dut, seed=26)
+    await env.start(ring_params=[(71, 16, 4)])
+    env.enable(71)
+    for seq in range(16):
+        env.send(71, 0, seq, SSRC_A)
+    await env.drain()
+    slot = {r.decision["ext_seq"]: r.decision["slot"] for r in env.packet_results()}
+
+    # Free the slot of ext 17 with B left at 0, as for an errored write
+    env.free(PLAYOUT, Free(71, 1, slot[1], advance=False))
+    await env.drain()
+    since = env.queued_packets()
+    env.send(71, 0, 16, SSRC_A)
+    env.send(71, 0, 17, SSRC_A)
+    env.send(71, 0, 18, SSRC_A)
+    env.send(71, 1, 15, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["too_far", "too_far", "too_far", "stale"], outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 1, 0, 0]
+    assert not any(r.decision["kind"] == DEC_ACCEPT for r in rows)
+
+    # H is still 15, so once B has moved the next resync lands on 17. Each
+    # resync empties the legs' highest, so no loss is counted for it.
+    for ext in (0, 2):
+        env.free(EGRESS, Free(71, ext, slot[ext], True))
+    await env.drain()
+    since = env.queued_packets()
+    env.send(71, 0, 19, SSRC_A)
+    env.send(71, 0, 20, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["accepted", "accepted"], outcomes(env, since)
+    assert rows[0].decision["resync"] == 1 and rows[0].decision["ext_seq"] == 17
+    assert rows[1].decision["ext_seq"] == 18
+    assert [r.count["lost"] for r in rows] == [0, 0]
+    assert env.model.claimed_count[71] == 15
 
 
 # =============================================================================
