@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests and models
+# Makefile : lint, elaboration, tests, synthesis and models
 # =============================================================================
 
 TOP    := sps_top
@@ -9,7 +9,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test model clean
+.PHONY: all lint lint-verilator lint-slang elab test synth model clean
 
 all: lint elab test
 
@@ -36,8 +36,24 @@ elab:
 # Tests
 # -----------------------------------------------------------------------------
 
+# Each folder runs as its own pytest session, so the Verilator builds of the
+# units overlap; TEST_JOBS sets how many run at once.
+TEST_JOBS  ?= 4
+TEST_SUITES := model tests tb/ingress tb/merge tb/playout tb/time_map \
+               tb/shaper tb/egress tb/regs tb/top
+
 test:
-	$(PYTHON) -m pytest -q dv
+	$(MAKE) --no-print-directory -j$(TEST_JOBS) -O $(addprefix test/,$(TEST_SUITES))
+
+test/%:
+	$(PYTHON) -m pytest -q dv/$*
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+synth:
+	$(SYNTH_RECIPE)
 
 # -----------------------------------------------------------------------------
 # Protocol models
