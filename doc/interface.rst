@@ -438,7 +438,8 @@ INDEX Name              Counts
 
 The counters of group 1 are listed below. Each packet counted in
 FLC_RECEIVED also counts once in one of FLC_ACCEPTED, FLC_DUPLICATE,
-FLC_LATE, FLC_TOO_FAR, FLC_OVERRUN and FLC_STALE.
+FLC_LATE, FLC_TOO_FAR, FLC_OVERRUN and FLC_STALE, except a new-SSRC resync
+candidate that causes no resync (Section 9.3).
 
 ===== ================= ===============================================================
 INDEX Name              Counts
@@ -447,7 +448,7 @@ INDEX Name              Counts
 1     FLC_ACCEPTED      Packets accepted into a slot
 2     FLC_DUPLICATE     Packets whose slot already holds the same sequence number
 3     FLC_LATE          Packets below the window base
-4     FLC_TOO_FAR       Packets beyond the window, and new-SSRC resync candidates
+4     FLC_TOO_FAR       Packets beyond the window
 5     FLC_OVERRUN       Packets whose slot still holds the sequence number N below
 6     FLC_STALE         Packets of the previous source after a resync
 7     FLC_LOST          Sequence numbers missing on the leg (Section 9.5)
@@ -982,6 +983,33 @@ departs less than 33 ns after G + λ. The long-run rate of such a flow equals
 ⌈L × RATE_X⌉ by at least the departure granularity. With a smaller TAU the
 recursion drops the rounding of each late departure, as it does in the
 reference document.
+
+12.5 Shaper timing
+------------------
+
+The shaper's timing is given below in cycles of ``clk_i`` for a testbench
+that drives the shaper cycle by cycle. Cycle c is the cycle of the event
+named in the first column.
+
+============================================ ==================================
+Event in cycle c                             Effect
+============================================ ==================================
+RELEASE accepted, event queue empty          Eligibility tested in cycle c + 10
+Entry into the EDD queue                     Extractable from cycle c + 11
+Priority queue update accepted               Shown at the root from c + 9
+Priority queue pop                           Root valid again from c + 4
+Extraction (ADT = ``now`` in cycle c)        G, TDT and the credit at c + 6, the
+                                             eligibility test of the flow's next
+                                             packet uses ``now`` of cycle c + 4
+Extraction                                   Next extraction no sooner than c + 4
+============================================ ==================================
+
+Extraction is also held while the head entered less than λ = 20 ns before.
+The EDD key is {due[47:0], ~IDD[32:0]} under the class bit, compared
+serially, so due dates in the queue must lie within 2^47 ns of each other,
+and among equal due dates the larger IDD, which is the earlier entry of the
+two, leaves first. The regulator timer is keyed by the eligible time in 48
+bits.
 
 13 Egress
 =========

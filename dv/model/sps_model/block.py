@@ -82,6 +82,9 @@ class Block:
         self.sequence = itertools.count()
         self.now = 0
         self.stored = {}
+        self.write_error = None
+        self.read_error = None
+        self.read_failed = []
 
     # =========================================================================
     # Software
@@ -217,9 +220,12 @@ class Block:
             self._push(self.now + self.latencies.write, 0, "written", accepted)
 
     def _on_written(self, accepted):
+        error = bool(self.write_error and self.write_error(accepted))
+        if error:
+            self.counters.glob(Global.WRITE_ERROR)
         item = self.playout.written(accepted.flow, accepted.ext, accepted.slot,
                                     len(accepted.datagram), accepted.timestamp, accepted.arrival,
-                                    accepted.start, accepted.resync, False, self.now, accepted)
+                                    accepted.start, accepted.resync, error, self.now, accepted)
         if item is not None:
             accepted.deadline = item.deadline
         self._drain_frees()
@@ -245,15 +251,19 @@ class Block:
     def _depart(self, departure):
         packet = departure.packet
         accepted = packet.tag
+        if departure.overdue:
+            self.counters.flow(Flow.OVERDUE, packet.flow)
+        self._push(self.now + self.latencies.read, 0, "read_done", packet)
+        if self.read_error and self.read_error(accepted):
+            self.counters.glob(Global.READ_ERROR)
+            self.read_failed.append(accepted)
+            return
         frame = rewrite(accepted.datagram, self.params[packet.flow])
         self.sent.append(Sent(packet.flow, packet.ext_seq, packet.slot, departure.adt,
                               departure.entry, departure.due, departure.overdue, frame,
                               packet.release, accepted.deadline))
         self.counters.flow(Flow.TX_PACKETS, packet.flow)
         self.counters.flow(Flow.TX_BYTES, packet.flow, len(frame))
-        if departure.overdue:
-            self.counters.flow(Flow.OVERDUE, packet.flow)
-        self._push(self.now + self.latencies.read, 0, "read_done", packet)
 
     def _on_read_done(self, packet):
         self.merge.free(packet.flow, packet.ext_seq, packet.slot, True)

@@ -14,6 +14,7 @@ TOO_FAR = "too_far"
 STALE = "stale"
 MISS = "miss"
 DISABLED = "disabled"
+CANDIDATE = "candidate"
 
 
 @dataclass
@@ -112,12 +113,13 @@ class Merge:
 
         # Row 3: START
         if not state.started:
+            ext = wrap(signed(seq, 16), 32)
             state.started = True
             state.ssrc = ssrc
             state.offset = 0
-            state.high = seq
-            state.base = seq
-            decision = self._slot(flow, state, leg, seq)
+            state.high = ext
+            state.base = ext
+            decision = self._slot(flow, state, leg, ext)
             decision.start = True
             self._leg_order(state, leg, decision)
             return decision
@@ -131,7 +133,7 @@ class Merge:
 
         # Rows 5 to 7: candidates, late and too far
         if ssrc != state.ssrc:
-            return self._candidate(flow, state, leg, seq, ssrc, arrival, ext, TOO_FAR, False)
+            return self._candidate(flow, state, leg, seq, ssrc, arrival, ext, CANDIDATE, False)
         if serial_lt(ext, state.base):
             if wrap(state.base - ext, 32) >= ring:
                 return self._candidate(flow, state, leg, seq, ssrc, arrival, ext, LATE, True)
@@ -151,8 +153,8 @@ class Merge:
     def _stale(self, state, seq, ssrc, arrival, ring):
         if not state.prev_valid or arrival - state.resync_time >= self.config.stale_window:
             return False
-        if state.prev_ssrc != state.ssrc and ssrc == state.prev_ssrc:
-            return True
+        if state.prev_ssrc != state.ssrc:
+            return ssrc == state.prev_ssrc
         below = wrap(state.resync_point - seq - state.prev_offset, 16)
         return 1 <= below <= ring
 

@@ -114,9 +114,20 @@ class Playout:
         from .counters import Flow
         state = self.flows[flow]
         params = self.params[flow]
+
+        # Time map of every packet without the error flag, discarded ones included
+        mapped = None
+        if not error:
+            jumps = state.timemap.jumps
+            mapped = state.timemap.map(timestamp, arrival, params.tick, self.config.map_limit,
+                                       reanchor=start or resync)
+            if state.timemap.jumps != jumps:
+                self.counters.flow(Flow.TS_JUMP, flow)
+
+        # Discards
         if not state.enabled:
             self.frees.append((flow, ext, slot, True, "disabled"))
-            self.counters.flow(Flow.FLUSHED, flow)
+            self.counters.flow(Flow.DISCARDED, flow)
             return None
         if start:
             state.pointer = ext
@@ -124,17 +135,11 @@ class Playout:
             self.frees.append((flow, ext, slot, True, "late"))
             self.counters.flow(Flow.DISCARDED, flow)
             return None
-        if error and not (start or resync):
-            self.frees.append((flow, ext, slot, False, "error"))
-            return None
-        jumps = state.timemap.jumps
-        mapped = state.timemap.map(timestamp, arrival, params.tick, self.config.map_limit,
-                                   reanchor=start or resync)
-        if state.timemap.jumps != jumps:
-            self.counters.flow(Flow.TS_JUMP, flow)
         if error:
             self.frees.append((flow, ext, slot, False, "error"))
+            self.counters.flow(Flow.DISCARDED, flow)
             return None
+
         item = Stored(ext, slot, length, deadline(mapped, params.delay), tag)
         state.present[ext] = item
         self.evaluate(flow, now)

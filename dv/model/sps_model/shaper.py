@@ -6,7 +6,7 @@ import heapq
 from dataclasses import dataclass, field
 
 from .fixed import RATE_FRAC, ceil_shift
-from .params import EXTRACT_CYCLES, LAMBDA_NS
+from .params import EXTRACT_CYCLES, LAMBDA_NS, PACER_SLACK_NS
 
 ONE = 1 << RATE_FRAC
 
@@ -230,7 +230,7 @@ class Shaper:
 
         # Port pacer
         port_time = (packet.length + self.port_overhead) * self.port_rate
-        self.pacer_next = max(self.pacer_next, adt << RATE_FRAC) + port_time
+        self.pacer_next = max(self.pacer_next, max(adt - PACER_SLACK_NS, 0) << RATE_FRAC) + port_time
         self.last_extract = cycle
 
         departure = Departure(flow, packet, adt, entry, due, adt > due, cycle)

@@ -43,7 +43,7 @@ def test_hitless_merge_of_two_lossy_legs():
                 block.frame(leg, frame, time + leg * generator.randrange(0, 150_000))
     block.run(40_000_000)
     sent = [item for item in block.sent if item.flow == FLOW]
-    assert [item.ext for item in sent] == [65500 + index for index in range(count)]
+    assert [item.ext for item in sent] == [(index - 36) & 0xFFFFFFFF for index in range(count)]
     assert all(item.adt >= item.deadline for item in sent)
     params = block.params[FLOW]
     peak, sustained = conformance([(item.adt, len(item.frame)) for item in sent],

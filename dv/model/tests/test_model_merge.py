@@ -40,7 +40,7 @@ def test_wrap_with_legs_on_opposite_sides():
                              (1, 0, 1), (1, 1, 1)])
     kinds = [decision.kind for decision in decisions]
     assert kinds == [m.ACCEPT, m.ACCEPT, m.ACCEPT, m.DUPLICATE, m.ACCEPT, m.DUPLICATE, m.DUPLICATE]
-    assert [decision.ext for decision in decisions[:3]] == [65534, 65535, 65536]
+    assert [decision.ext for decision in decisions[:3]] == [0xFFFFFFFE, 0xFFFFFFFF, 0]
 
 
 def test_late_and_too_far():
@@ -68,7 +68,7 @@ def test_new_ssrc_resyncs_after_k_and_first_maps_to_high_plus_one():
     merge = setup()
     feed(merge, [(0, 500, 1), (0, 501, 1)])
     restart = feed(merge, [(0, 7, 2), (0, 8, 2)], now=100)
-    assert restart[0].kind == m.TOO_FAR
+    assert restart[0].kind == m.CANDIDATE
     assert restart[1].kind == m.ACCEPT and restart[1].resync and restart[1].ext == 503
     lagging = feed(merge, [(1, 7, 2), (1, 8, 2)], now=200)
     assert lagging[0].kind == m.ACCEPT and lagging[0].ext == 502
@@ -81,7 +81,7 @@ def test_old_ssrc_is_stale_and_expires():
     feed(merge, [(0, 7, 2), (0, 8, 2)], now=10)
     assert feed(merge, [(1, 501, 1)], now=20)[0].kind == m.STALE
     expired = feed(merge, [(1, 501, 1), (1, 502, 1)], now=5000)
-    assert expired[0].kind == m.TOO_FAR
+    assert expired[0].kind == m.CANDIDATE
 
 
 def test_same_ssrc_restart_continues():
@@ -147,3 +147,37 @@ def test_run_repeat_is_ignored_and_count_saturates():
     decisions = feed(merge, [(0, 50, 2), (0, 50, 2), (0, 51, 2), (0, 52, 2)], now=10)
     assert [decision.resync for decision in decisions] == [False, False, False, True]
     assert decisions[3].ext == 13
+
+
+def test_start_extends_by_sign():
+    merge = setup()
+    start = feed(merge, [(0, 0x8005, 1)])[0]
+    assert start.ext == 0xFFFF8005 and merge.flows[FLOW].base == 0xFFFF8005
+
+
+def test_new_ssrc_candidate_counts_nothing_else():
+    merge = setup(resync_k=3)
+    feed(merge, [(0, 500, 1)])
+    candidates = feed(merge, [(1, 7, 2), (1, 8, 2)], now=10)
+    assert [decision.kind for decision in candidates] == [m.CANDIDATE, m.CANDIDATE]
+    assert not any(decision.lost or decision.out_of_order for decision in candidates)
+
+
+def test_previous_offset_unused_after_new_ssrc():
+    # After a resync to a new SSRC the new stream is never stale.
+    merge = setup(ring_log=4)
+    feed(merge, [(0, 500, 1)])
+    feed(merge, [(0, 495, 2), (0, 496, 2)], now=10)
+    assert merge.flows[FLOW].prev_ssrc == 1
+    assert feed(merge, [(1, 495, 2)], now=20)[0].kind == m.ACCEPT
+
+
+def test_same_ssrc_resync_clears_leg_history():
+    merge = setup(ring_log=4, leg_holdoff=50)
+    feed(merge, [(0, 5000, 1), (1, 5000, 1)])
+    release_all(merge)
+    feed(merge, [(0, 10, 1), (0, 11, 1)], now=100)
+    assert merge.flows[FLOW].leg_high == [5002, None]
+    copies = feed(merge, [(1, 10, 1), (1, 11, 1)], now=200)
+    assert [decision.ext for decision in copies] == [5001, 5002]
+    assert not any(decision.out_of_order for decision in copies)

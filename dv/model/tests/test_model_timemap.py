@@ -64,3 +64,48 @@ def test_map_limit_corrects_a_small_step():
 def test_deadline_rounds_up():
     assert deadline((5 << TICK_FRAC) + 1, 100) == 106
     assert deadline(5 << TICK_FRAC, 100) == 105
+
+
+# =============================================================================
+# Playout discards
+# =============================================================================
+
+def playout_of_one_flow(delay=1000):
+    from sps_model.counters import Counters, Flow
+    from sps_model.params import FlowParams, GlobalConfig
+    from sps_model.playout import Playout
+
+    params = [FlowParams(ring_base=0, ring_log=4, tick=tick_for_hz(90_000), delay=delay)]
+    counters = Counters()
+    playout = Playout(GlobalConfig(), params, counters, flows=1)
+    playout.enable(0)
+    return playout, counters, Flow
+
+
+def test_errored_start_sets_pointer_and_next_packet_anchors():
+    playout, counters, Flow = playout_of_one_flow()
+    assert playout.written(0, 100, 4, 100, 9000, 50_000, True, False, True, 50_000) is None
+    assert playout.flows[0].pointer == 100
+    assert playout.frees[-1][3] is False
+    stored = playout.written(0, 101, 5, 100, 9000 + (1 << 25), 60_000, False, False, False, 60_000)
+    assert stored.deadline == 61_000
+    assert counters.get(2, Flow.TS_JUMP, flow=0) == 0
+    assert counters.get(2, Flow.DISCARDED, flow=0) == 1
+
+
+def test_discards_below_pointer_are_mapped_and_counted():
+    playout, counters, Flow = playout_of_one_flow()
+    playout.written(0, 100, 4, 100, 0, 50_000, True, False, False, 50_000)
+    assert playout.written(0, 99, 3, 100, 1 << 25, 50_100, False, False, False, 50_100) is None
+    assert playout.frees[-1][3] is True
+    assert counters.get(2, Flow.DISCARDED, flow=0) == 1
+    assert counters.get(2, Flow.TS_JUMP, flow=0) == 1
+
+
+def test_disabled_flow_write_counts_discarded():
+    playout, counters, Flow = playout_of_one_flow()
+    playout.written(0, 100, 4, 100, 0, 50_000, True, False, False, 50_000)
+    playout.disable(0, 50_100)
+    playout.written(0, 101, 5, 100, 90, 50_200, False, False, False, 50_200)
+    assert counters.get(2, Flow.FLUSHED, flow=0) == 1
+    assert counters.get(2, Flow.DISCARDED, flow=0) == 1

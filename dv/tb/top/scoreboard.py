@@ -10,7 +10,7 @@ from sps_model import Block, Latencies
 from sps_model.counters import Flow, FlowLeg, Global, Group, Rx
 from sps_model.egress import rewrite
 from sps_model.fixed import RATE_FRAC
-from sps_model.merge import ACCEPT
+from sps_model.merge import ACCEPT, DUPLICATE
 
 from traffic import tshark_fields, write_capture
 
@@ -28,6 +28,8 @@ class Scoreboard:
         self.matched = defaultdict(list)
         self.late_launch_free = True
         self.removed = set()
+        self.parsed = {}
+        self.same_cycle_pairs = {}
 
     def error(self, text):
         self.errors.append(text)
@@ -64,16 +66,137 @@ class Scoreboard:
         # The beats up to the first tlast after reset end count as one frame
         # that was in progress, so the first frame of each leg is not ready.
         first_seen = set()
+        frames = []
         for frame in self.env.rx:
             if frame.first_cycle < self.ready_cycle or frame.leg not in first_seen:
                 first_seen.add(frame.leg)
                 model.counters.leg(Rx.NOT_READY, frame.leg)
                 continue
-            model.frame(frame.leg, frame.data, frame.arrival, self.env.now(frame.last_cycle),
-                        frame.mac_error)
+            frames.append(frame)
+        model.write_error = self.errored(self.env.aw)
+        model.read_error = self.errored(self.env.ar)
+        for frame, cycle in self.join_order(frames):
+            model.frame(frame.leg, frame.data, frame.arrival, self.env.now(cycle), frame.mac_error,
+                        tag=frame.last_cycle)
         model.run(self.env.now(self.env.cycle) + 10_000_000)
         self.model = model
+        self.same_cycle_pairs = self.count_same_cycle_pairs(model)
+        self.removed |= {(item.flow, item.ext) for item in model.read_failed}
         return model
+
+    def errored(self, bursts):
+        """Predicate on accepted packets whose burst was answered with an error."""
+        base = self.config.buf_base
+        pending = defaultdict(int)
+        for burst in bursts:
+            if burst.resp in (2, 3) and len(burst.data) >= 4:
+                length = int.from_bytes(burst.data[2:4], "big")
+                pending[((burst.address - base) // 2048, bytes(burst.data[:length]))] += 1
+
+        def match(accepted):
+            key = (accepted.slot, bytes(accepted.datagram))
+            if pending[key]:
+                pending[key] -= 1
+                return True
+            return False
+
+        return match if pending else None
+
+    # =========================================================================
+    # Join order
+    # =========================================================================
+
+    def observed_writes(self):
+        """Datagrams written to each flow's ring, in write order."""
+        base = self.config.buf_base
+        ring_of = {}
+        for flow in self.flows.values():
+            for slot in range(flow.params.ring_base, flow.params.ring_base + flow.params.ring_size):
+                ring_of[slot] = flow.flow
+        writes = defaultdict(list)
+        for burst in self.env.aw:
+            flow = ring_of.get((burst.address - base) // 2048)
+            if flow is not None and len(burst.data) >= 4:
+                length = int.from_bytes(burst.data[2:4], "big")
+                writes[flow].append(bytes(burst.data[:length]))
+        return writes
+
+    def frame_flow(self, frame):
+        from sps_model.parser import parse_frame
+        if id(frame) in self.parsed:
+            return self.parsed[id(frame)]
+        self.parsed[id(frame)] = self._frame_flow(frame, parse_frame)
+        return self.parsed[id(frame)]
+
+    def _frame_flow(self, frame, parse_frame):
+        descriptor, _ = parse_frame(frame.data, frame.leg, 0, frame.mac_error)
+        if descriptor is None:
+            return None, None
+        for flow in self.flows.values():
+            if (descriptor.dst_ip, descriptor.dst_port) == (flow.rx_ip, flow.rx_port):
+                return flow.flow, descriptor.datagram
+        return None, None
+
+    def join_order(self, frames):
+        """Frames in the order the lookup takes them, with the cycle of each.
+
+        Each leg keeps the order of its frames, and across the legs the lookup
+        may take either head after a stall or an idle cycle. The frames go in
+        order of their last beats, except that the other leg's head is taken
+        first when only that matches the next write seen for its flow.
+        """
+        writes = self.observed_writes()
+        position = defaultdict(int)
+        written = defaultdict(set)
+        queues = [[frame for frame in frames if frame.leg == leg] for leg in range(2)]
+        for queue in queues:
+            queue.sort(key=lambda frame: frame.last_cycle)
+        heads = [0, 0]
+        cycle = 0
+        order = []
+
+        def writes_now(frame):
+            flow, datagram = self.frame_flow(frame)
+            if flow is None or datagram in written[flow]:
+                return None
+            while (position[flow] < len(writes[flow])
+                   and writes[flow][position[flow]] in written[flow]):
+                position[flow] += 1
+            pending = writes[flow][position[flow]:]
+            if datagram not in pending:
+                return None
+            return flow, datagram, pending[0] == datagram
+
+        while heads[0] < len(queues[0]) or heads[1] < len(queues[1]):
+            candidates = [leg for leg in range(2) if heads[leg] < len(queues[leg])]
+            candidates.sort(key=lambda leg: (queues[leg][heads[leg]].last_cycle, leg))
+            chosen = candidates[0]
+            if len(candidates) == 2:
+                first = writes_now(queues[candidates[0]][heads[candidates[0]]])
+                second = writes_now(queues[candidates[1]][heads[candidates[1]]])
+                if first is not None and not first[2] and second is not None and second[2]:
+                    chosen = candidates[1]
+            frame = queues[chosen][heads[chosen]]
+            heads[chosen] += 1
+            cycle = max(cycle, frame.last_cycle)
+            order.append((frame, cycle))
+            taken = writes_now(frame)
+            if taken is not None and taken[2]:
+                written[taken[0]].add(taken[1])
+        return order
+
+    @staticmethod
+    def count_same_cycle_pairs(model):
+        """Copies of one packet on both legs that ended in the same cycle, per flow."""
+        pairs = defaultdict(int)
+        outcomes = defaultdict(dict)
+        for descriptor, decision, cycle in model.decisions:
+            if decision.kind in (ACCEPT, DUPLICATE):
+                outcomes[(decision.flow, decision.ext, cycle)][descriptor.leg] = decision.kind
+        for (flow, _, _), legs in outcomes.items():
+            if sorted(legs.values()) == sorted([ACCEPT, DUPLICATE]):
+                pairs[flow] += 1
+        return pairs
 
     # =========================================================================
     # Delivery
@@ -94,7 +217,8 @@ class Scoreboard:
         for item in model.accepted:
             expected[item.flow].append(item)
         for items in expected.values():
-            items.sort(key=lambda item: item.ext)
+            first = items[0].ext
+            items.sort(key=lambda item: (item.ext - first) & 0xFFFFFFFF)
         positions = defaultdict(int)
         for frame in self.env.tx:
             flow = self.flow_of(frame)
@@ -203,8 +327,15 @@ class Scoreboard:
             observed = seen.get(flow, [])
             wanted = [(item.slot, item.datagram) for item in items]
             if observed[:len(wanted)] != wanted[:len(observed)] or len(observed) != len(wanted):
+                index = self._first_difference(observed, wanted)
+
+                def around(writes):
+                    return [(slot, int.from_bytes(data[30:32], "big"))
+                            for slot, data in writes[max(0, index - 2):index + 3]]
+
                 self.error(f"flow {flow}: {len(observed)} writes seen, {len(wanted)} expected, "
-                           f"first difference at {self._first_difference(observed, wanted)}")
+                           f"first difference at {index}: (slot, seq) seen {around(observed)}, "
+                           f"expected {around(wanted)}")
 
         # Reads only after a completed write since the previous read
         events = []
@@ -283,12 +414,37 @@ class Scoreboard:
                         wanted.append((Group.FLOW_LEG, index, leg, flow))
             for index in (Flow.RESYNC, Flow.TS_JUMP, Flow.FLUSHED):
                 wanted.append((Group.FLOW, index, 0, flow))
+        seen = {}
         for group, index, leg, flow in wanted:
             value = await registers.counter(group, index, leg, flow)
+            seen[(group, index, leg, flow)] = value
             expect = model.counters.get(group, index, leg, flow)
+            if (group == Group.FLOW_LEG and index in (FlowLeg.ACCEPTED, FlowLeg.DUPLICATE)
+                    and self.same_cycle_pairs.get(flow)):
+                continue
             if value != expect:
                 self.error(f"counter {Group(group).name}/{index.name} leg {leg} flow {flow}: "
                            f"{value} instead of {expect}")
+
+        # Copies of one packet that ended in the same cycle on both legs may be
+        # taken in either order, which moves one count between ACCEPTED and
+        # DUPLICATE of the two legs.
+        for flow, pairs in self.same_cycle_pairs.items():
+            if not exact_flow_leg or not pairs:
+                continue
+            counts = {}
+            for leg in legs:
+                for index in (FlowLeg.ACCEPTED, FlowLeg.DUPLICATE):
+                    counts[(index, leg)] = (seen[(Group.FLOW_LEG, index, leg, flow)]
+                                            - model.counters.get(Group.FLOW_LEG, index, leg, flow))
+            moved = counts[(FlowLeg.ACCEPTED, 0)]
+            consistent = (abs(moved) <= pairs
+                          and counts[(FlowLeg.ACCEPTED, 1)] == -moved
+                          and counts[(FlowLeg.DUPLICATE, 0)] == -moved
+                          and counts[(FlowLeg.DUPLICATE, 1)] == moved)
+            if not consistent:
+                self.error(f"flow {flow}: ACCEPTED/DUPLICATE per leg differ from the model by "
+                           f"{counts}, more than {pairs} same-cycle copies allow")
 
         # Transmit counters follow what the port saw
         packets = defaultdict(int)

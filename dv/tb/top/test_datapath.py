@@ -92,7 +92,7 @@ async def sequence_wrap_opposite_sides(dut):
     await run_schedule(env, spaced(schedule))
     await check_all(env, scoreboard, registers)
     sent = [item.ext for item, _ in scoreboard.matched[9]]
-    assert sent == list(range(65520, 65560)), sent
+    assert sent == [(-16 + index) & 0xFFFFFFFF for index in range(40)], sent
 
 
 @cocotb.test()

@@ -47,7 +47,10 @@ async def restart_same_ssrc_continues(dut):
     """A restart that keeps its SSRC resyncs once and continues."""
     flow = make_flow(41, ring_log=7, ring_base=2176 - 128)
     flow.seq = 30000
-    env, registers, scoreboard = await start(dut, [flow])
+
+    # A backward restart on both legs looks like a lagging leg, so it resyncs
+    # only once the old stream has been silent for LEG_HOLDOFF.
+    env, registers, scoreboard = await start(dut, [flow], leg_holdoff=300)
     await run_schedule(env, restart_schedule(flow, env, 30, None, 2 * 60, new_seq=100))
     await check_all(env, scoreboard, registers)
     assert await registers.counter(Group.FLOW, Flow.RESYNC, 0, 41) == 1
@@ -88,15 +91,19 @@ async def many_recovered_gaps(dut):
                      drop=lambda leg, _, index: index % 3 == leg)
     await run_schedule(env, spaced(schedule))
     await check_all(env, scoreboard, registers)
-    assert len(scoreboard.matched[44]) == 80
+
+    # Leg 0 loses packet 0, so packet 1 is the START and leg 1's packet 0 is late
+    assert len(scoreboard.matched[44]) == 79
 
 
 @cocotb.test()
 async def lagging_leg_does_not_take_over(dut):
     """A leg lagging by more than the window stays late while the other delivers."""
-    flow = make_flow(45, ring_log=4, ring_base=2816, delay=1_500)
+    # The ring must hold the packets in flight (about 17 at this delay), so
+    # that only the lagging leg falls outside the window.
+    flow = make_flow(45, ring_log=5, ring_base=2816, delay=1_500)
     env, registers, scoreboard = await start(dut, [flow], leg_holdoff=1_000_000)
-    schedule = paced([flow], 80, 60, env.cycle + 50, skew=(0, 60 * 40))
+    schedule = paced([flow], 80, 60, env.cycle + 50, skew=(0, 60 * 60))
     await run_schedule(env, spaced(schedule))
     await check_all(env, scoreboard, registers)
     assert await registers.counter(Group.FLOW, Flow.RESYNC, 0, 45) == 0

@@ -1,0 +1,137 @@
+# =============================================================================
+# test_top.py : builds sps_top and runs each top-level testcase
+# =============================================================================
+
+import ast
+import os
+import xml.etree.ElementTree as tree
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import Verilator
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+MODEL = ROOT / "dv" / "model"
+
+QUICK_MODULES = ["test_registers", "test_datapath", "test_merge_cases", "test_errors",
+                 "test_reset"]
+LONG_MODULES = ["test_line_rate"]
+RUN_LONG = os.environ.get("SPS_LONG", "") not in ("", "0")
+
+
+# =============================================================================
+# Build
+# =============================================================================
+
+class TopVerilator(Verilator):
+    """Verilator runner that makes only the top-level ports visible to cocotb.
+
+    Making every signal public multiplies the memory and build time of this
+    design many times over, and the testbench touches only the top ports.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        first = []
+        for argument in commands[0]:
+            if argument == "--public-flat-rw":
+                first += ["--public-depth", "1"]
+            else:
+                first.append(argument)
+        return [first] + list(commands[1:])
+
+
+def rtl_root():
+    return Path(os.environ.get("SPS_RTL_ROOT", ROOT / "rtl")).resolve()
+
+
+def file_list():
+    listed = os.environ.get("SPS_FILELIST")
+    return Path(listed).resolve() if listed else rtl_root() / "sps_top.f"
+
+
+def build_dir():
+    base = Path(os.environ.get("SPS_BUILD_DIR", ROOT / "build"))
+    tag = os.environ.get("SPS_BUILD_TAG")
+    return base / (f"top_{tag}" if tag else "top")
+
+
+def cocotb_testcases(module):
+    """Names of the cocotb tests of a module, read without importing it."""
+    source = (HERE / f"{module}.py").read_text()
+    names = []
+    for node in ast.parse(source).body:
+        if not isinstance(node, ast.AsyncFunctionDef):
+            continue
+        for decorator in node.decorator_list:
+            target = decorator.func if isinstance(decorator, ast.Call) else decorator
+            if isinstance(target, ast.Attribute) and target.attr == "test":
+                names.append(node.name)
+    return names
+
+
+def cases(modules):
+    return [(module, name) for module in modules if (HERE / f"{module}.py").exists()
+            for name in cocotb_testcases(module)]
+
+
+@pytest.fixture(scope="session")
+def top_build():
+    directory = build_dir()
+    runner = TopVerilator()
+    runner.build(
+        sources=[],
+        hdl_toplevel="sps_top",
+        build_args=["-F", str(file_list()), "-I" + str(rtl_root() / "common"), "--assert",
+                    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                    "-O2", "--x-assign", "unique", "--x-initial", "unique"],
+        build_dir=directory,
+        waves=bool(os.environ.get("SPS_WAVES")),
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    return runner, directory
+
+
+# =============================================================================
+# Testcases
+# =============================================================================
+
+def run_case(top_build, module, name):
+    runner, directory = top_build
+    python_path = os.pathsep.join([str(HERE), str(MODEL), os.environ.get("PYTHONPATH", "")])
+    results = runner.test(
+        test_module=module,
+        hdl_toplevel="sps_top",
+        hdl_toplevel_lang="verilog",
+        testcase=name,
+        test_dir=directory,
+        build_dir=directory,
+        results_xml=str(directory / f"{module}.{name}.xml"),
+        waves=bool(os.environ.get("SPS_WAVES")),
+        seed=os.environ.get("SPS_SEED", "1"),
+        plusargs=["+verilator+rand+reset+2"],
+        extra_env={"PYTHONPATH": python_path, "SPS_BUILD": str(directory)},
+    )
+    ran = 0
+    failures = []
+    for case in tree.parse(results).getroot().iter("testcase"):
+        ran += 1
+        for outcome in ("failure", "error"):
+            element = case.find(outcome)
+            if element is not None:
+                failures.append(f"{case.get('name')}: {element.get('message') or outcome}")
+    assert ran, f"{module}.{name} did not run"
+    assert not failures, "; ".join(failures)
+
+
+@pytest.mark.parametrize("module,name", cases(QUICK_MODULES))
+def test_top(top_build, module, name):
+    run_case(top_build, module, name)
+
+
+@pytest.mark.skipif(not RUN_LONG, reason="long measurement, set SPS_LONG=1")
+@pytest.mark.parametrize("module,name", cases(LONG_MODULES))
+def test_top_long(top_build, module, name):
+    run_case(top_build, module, name)
