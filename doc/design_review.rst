@@ -29,7 +29,7 @@ fixes are specified in the interface specification.
      - One resync run per leg. The SSRC is learned per flow, and packets of
        the previous SSRC, or that map under the previous offset to just below
        the resync point, are dropped as stale instead of becoming candidates.
-     - Test not written yet
+     - Top level: restart_new_ssrc_with_skew, new_stream_inside_old_range_is_stale. Merge testbench: resync_new_ssrc, random_two_legs
    * - 2
      - K = 2, a restart gap of 10 and leg B 5 packets behind. The K-th
        candidate maps to H + 1, so leg B's copy of the first, dropped
@@ -38,7 +38,7 @@ fixes are specified in the interface specification.
      - Medium
      - The run's first packet maps to H + 1, so late copies of the dropped
        candidates fall into the window.
-     - Test not written yet
+     - Top level: restart_new_ssrc_with_skew (every packet of the new stream delivered once)
    * - 3
      - A frame of flow 7 waits at the merge under DRAM backpressure while
        software deletes flow 7 and creates it again with a new ring and key.
@@ -47,7 +47,7 @@ fixes are specified in the interface specification.
      - High
      - The disable travels in order behind the packets already looked up,
        and the flow stays busy until the disable has passed through.
-     - Test not written yet
+     - Top level: flow_deleted_under_write_stall
    * - 4
      - A flow idles for 40 hours. Stored times compared modulo 2^48 ns look
        38 hours in the future, so the flow, or the whole port through the
@@ -57,7 +57,7 @@ fixes are specified in the interface specification.
      - Internal time is 64-bit integer nanoseconds with a wrap count above
        the 48-bit input, so stored times do not wrap. Only queue keys, which
        stay within seconds of now, are compared serially.
-     - Test not written yet
+     - Shaper testbench: start near the 48-bit wrap and after an idle past 2^48 ns. Time map testbench: 48-bit wrap
    * - 5
      - 100 kpps, delay 2 ms, leg B 500 µs behind, leg A loses 1000 to 1019.
        The timer is set for 1020, leg B's copies arrive 1.5 ms early but
@@ -66,7 +66,7 @@ fixes are specified in the interface specification.
      - Medium
      - A stored packet with an earlier deadline re-arms the flow's playout
        timer, so each packet is released at its own deadline.
-     - Test not written yet
+     - Top level: gap_filled_by_lagging_leg. Playout testbench: lagging copy released at its own deadline
    * - 6
      - T = 1000 ns and τ = 5 ns. The path from G to departure adds about
        21 ns to each packet, TDT restarts from ADT each time, and the flow
@@ -75,7 +75,7 @@ fixes are specified in the interface specification.
      - G subtracts λ, the shortest time from entry to departure, in place of
        the reference document's one slot. The specification states λ and
        the smallest τ that keeps the long-run rate exact.
-     - Test not written yet
+     - Shaper testbench: long_run_rate, conformance at every departure
    * - 7
      - X = 200 ns and an egress latency of 600 ns. ``tready`` held low for
        200 ns launches packet k − 1 late and packet k 100 ns after it, which
@@ -85,7 +85,7 @@ fixes are specified in the interface specification.
        while no late launch occurs, a late launch is counted and raises an
        interrupt, and the port is specified to conform only while none
        occurs.
-     - Test not written yet
+     - Top level: tready_stall_across_launch_times. Egress testbench: late launches under a tready stall
    * - 8
      - The merge's update from one packet to the next of the same flow (a
        three-operand add, 32-bit extension, 32-bit window compares and a
@@ -93,7 +93,7 @@ fixes are specified in the interface specification.
      - High
      - The window test is done in window-relative 16-bit form, and the
        32-bit extended sequence number is formed outside the loop.
-     - Test not written yet
+     - Merge testbench: copies_in_consecutive_cycles. Synthesis of the merge at 480 MHz (make synth)
    * - 9
      - A 32-cycle loop from a departure through the playout to the next
        entry holds a flow that carries 25 % of the port's 128-byte packets
@@ -102,7 +102,7 @@ fixes are specified in the interface specification.
      - The regulator holds one released packet per flow with its GCRA
        products computed ahead, so the next entry follows a departure within
        6 cycles. A single flow is limited to 32 Mpps, as specified.
-     - Test not written yet
+     - Shaper testbench: loop latency. Top level: line_rate_128_byte_frames, which misses the port rate (known issue)
    * - 10
      - Descriptor queues of 16 entries cover only 190 ns at 128 bytes, so a
        350 ns DRAM write stall, the flush of a 16,384-slot ring, or both
@@ -111,7 +111,7 @@ fixes are specified in the interface specification.
      - High
      - Descriptor queues of 128 entries per leg, packets ahead of FREEs at
        the merge, and 128 writes outstanding.
-     - Test not written yet
+     - Top level: line_rate_128_byte_frames (no drop under a 400 ns awready stall and 500 ns write responses)
    * - 11
      - A 32-bit extended sequence number wraps after 50 s at 84.5 Mpps or
        67 min at 1 Mpps. With plain comparisons every later packet is late
@@ -119,14 +119,14 @@ fixes are specified in the interface specification.
      - High
      - All sequence comparisons are serial, and the live spread stays far
        below 2^31.
-     - Test not written yet
+     - Merge testbench: start_below_32bit_wrap
    * - 12
      - 4 × 512 entries for 2,048 keys is a load of 100 %, above the limit of
        about 98 % for a 4-way cuckoo table, so the required keys cannot all
        be placed.
      - Medium
      - 4 × 1,024 entries with a 10-bit H3 index.
-     - Test not written yet
+     - Lookup testbench: 2,048 keys placed by staged commits
    * - S1
      - A resync that keeps the SSRC makes the previous SSRC equal the
        current one, so every later packet matches the previous SSRC and is
@@ -135,7 +135,7 @@ fixes are specified in the interface specification.
      - The previous-SSRC test applies only when the previous SSRC differs
        from the current one. After a resync that kept the SSRC only the
        previous-offset test is used.
-     - Test not written yet
+     - Top level: restart_same_ssrc_continues. Merge testbench: resync_same_ssrc_case1
    * - S2
      - The stale tests never expire. A later packet of the current SSRC that
        maps under the previous offset to within N below the resync point is
@@ -143,7 +143,7 @@ fixes are specified in the interface specification.
        dropped for good.
      - High
      - Both stale tests apply only within STALE_WINDOW of the resync.
-     - Test not written yet
+     - Top level: stale_test_expires. Merge testbench: stale_expiry_case2
    * - S3
      - A timestamp step smaller than 2^24 ticks, such as a 37 s UTC to TAI
        correction, is never corrected, so deadlines land 37 s away or in the
@@ -152,7 +152,7 @@ fixes are specified in the interface specification.
      - The time map also re-anchors, and counts a timestamp jump, when the
        mapped time differs from the arrival time by more than MAP_LIMIT in
        either direction.
-     - Test not written yet
+     - Top level: timestamp_step_corrected_by_map_limit. Time map testbench: MAP_LIMIT boundaries
    * - S4
      - Each recovered packet leaves one stale entry in the playout timer
        queue, so the entries accumulate past its 1,024 places and the queue
@@ -161,7 +161,7 @@ fixes are specified in the interface specification.
      - The playout timer, the regulator timer and the EDD queue each hold
        one leaf per flow. Re-arming overwrites the leaf, so no stale entry
        exists.
-     - Test not written yet
+     - Top level: many_recovered_gaps
    * - S5
      - A leg that lags by N or more forms a resync run of late packets and
        takes over a healthy flow, so packets are sent twice.
@@ -169,7 +169,7 @@ fixes are specified in the interface specification.
      - A run of late candidates with the current SSRC resyncs only when the
        other leg has delivered no in-window packet for LEG_HOLDOFF. Runs of
        too-far candidates and of a new SSRC resync as before.
-     - Test not written yet
+     - Top level: lagging_leg_does_not_take_over. Merge testbench: lagging_leg_case5
    * - S6
      - The FREE of a DRAM write error moves B past packets that are still
        due, so the lagging leg's copies of them are dropped as late.
@@ -177,4 +177,4 @@ fixes are specified in the interface specification.
      - An errored write discarded at or above the play pointer sends its
        FREE without advancing B. Only FREEs from the egress and discards
        below the play pointer advance B.
-     - Test not written yet
+     - Merge testbench: free_without_advance_case6. Playout testbench: errored write freed without advance

@@ -1261,8 +1261,16 @@ properties below:
 
 - A sender restart that keeps its SSRC and reuses sequence numbers inside the
   window of the old stream cannot be told apart from the old stream.
-- For STALE_WINDOW after a resync, a packet of the new stream that maps under
-  the previous offset to within N below the resync point is dropped as stale.
+- For STALE_WINDOW after a resync that kept the SSRC, a packet of the new
+  stream that maps under the previous offset to within N below the resync
+  point is dropped as stale.
+- A slot stays claimed until the FREE of its packet reaches the merge. When
+  the window base has moved past such a packet (its write completed after P
+  had passed it, and its discard is still on the way), a packet 2N or N
+  above it that maps to the same slot is dropped as a duplicate or an
+  overrun. The protocol model of the slot lifecycle (make model) reaches
+  this case, and it needs a discard that is still on the way while the
+  flow advances by N packets.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
