@@ -19,21 +19,198 @@ module sps_ram_1r1w #(
   // Read data follows the address by one cycle. A read of the address
   // written in the same cycle returns the old contents, so callers that
   // need the new value forward it themselves.
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rd_data_q;
 
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+  // ===========================================================================
+  // Register file choice
+  // ===========================================================================
+
+  // Arrays over this size become register file macros in synthesis
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+
+  // Candidates: 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46.
+  // Area is the footprint with a 2 um halo on every side, in 0.01 um^2.
+  localparam int unsigned NUM_KINDS = 3;
+
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      0:       return 128;
+      1:       return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      0:       return 64;
+      1:       return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_area(input int unsigned kind);
+    case (kind)
+      0:       return 46474;
+      1:       return 39552;
+      default: return 20966;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiling_area(input int unsigned kind);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (DEPTH + kind_depth(kind) - 1) / kind_depth(kind);
+    cols = (WIDTH + kind_width(kind) - 1) / kind_width(kind);
+    return rows * cols * kind_area(kind);
+  endfunction
+
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    best = 0;
+    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
+      if (tiling_area(kind) < tiling_area(best)) begin
+        best = kind;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+  // Synthesis defines SPS_MACROS, and so does a simulation of the mapped
+  // build, which then reads the models in syn/macros.
+`ifdef SPS_MACROS
+  localparam bit MAP_MACROS = 1'b1;
+`else
+  localparam bit MAP_MACROS = 1'b0;
+`endif
+  localparam bit USE_MACROS = MAP_MACROS && (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+
+  if (!USE_MACROS) begin : g_flops
+
+    // =========================================================================
+    // Flop array
+    // =========================================================================
+
+    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
     end
-  end
 
-  assign rd_data_o = rd_data_q;
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
+    end
+
+    assign rd_data_o = rd_data_q;
+
+  end else begin : g_macros
+
+    // =========================================================================
+    // Register file tiles
+    // =========================================================================
+
+    // The tiles rely on two properties of the register file: a read and a
+    // write of one word on the same edge return the old word, and the read
+    // port holds its data while ren_in is low. The models in syn/macros
+    // behave so.
+    localparam int unsigned KIND        = best_kind();
+    localparam int unsigned TILE_DEPTH  = kind_depth(KIND);
+    localparam int unsigned TILE_WIDTH  = kind_width(KIND);
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS        = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W       = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned WORD_W      = COLS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] rd_index;
+    logic [TILE_ADDR_W-1:0] wr_index;
+    logic [ROW_W-1:0]       rd_row;
+    logic [ROW_W-1:0]       wr_row;
+    logic [ROW_W-1:0]       rd_row_q;
+    logic [WORD_W-1:0]      wr_word;
+    // The pad bits of the last column are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WORD_W-1:0]      rd_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WORD_W-1:0]      row_word [ROWS];
+
+    // Address split
+    if (ROWS > 1) begin : g_rows
+      assign rd_index = rd_addr_i[TILE_ADDR_W-1:0];
+      assign wr_index = wr_addr_i[TILE_ADDR_W-1:0];
+      assign rd_row   = rd_addr_i[ADDR_W-1:TILE_ADDR_W];
+      assign wr_row   = wr_addr_i[ADDR_W-1:TILE_ADDR_W];
+
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+    end else begin : g_one_row
+      assign rd_index = TILE_ADDR_W'(rd_addr_i);
+      assign wr_index = TILE_ADDR_W'(wr_addr_i);
+      assign rd_row   = '0;
+      assign wr_row   = '0;
+      assign rd_row_q = '0;
+    end
+
+    assign wr_word = WORD_W'(wr_data_i);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_rd_en;
+      logic row_wr_en;
+
+      assign row_rd_en = rd_en_i && (rd_row == ROW_W'(row));
+      assign row_wr_en = wr_en_i && (wr_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (KIND == 0) begin : g_rf_128x64
+          fakeregfile_128x64 u_macro (
+            .rclk      (clk_i),
+            .ren_in    (row_rd_en),
+            .raddr_in  (rd_index),
+            .rdata_out (row_word[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk      (clk_i),
+            .wen_in    (row_wr_en),
+            .waddr_in  (wr_index),
+            .wdata_in  (wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in  ({TILE_WIDTH{1'b1}})
+          );
+        end else if (KIND == 1) begin : g_rf_64x64
+          fakeregfile_64x64 u_macro (
+            .rclk      (clk_i),
+            .ren_in    (row_rd_en),
+            .raddr_in  (rd_index),
+            .rdata_out (row_word[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk      (clk_i),
+            .wen_in    (row_wr_en),
+            .waddr_in  (wr_index),
+            .wdata_in  (wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in  ({TILE_WIDTH{1'b1}})
+          );
+        end else begin : g_rf_32x46
+          fakeregfile_32x46 u_macro (
+            .rclk      (clk_i),
+            .ren_in    (row_rd_en),
+            .raddr_in  (rd_index),
+            .rdata_out (row_word[row][col*TILE_WIDTH+:TILE_WIDTH]),
+            .wclk      (clk_i),
+            .wen_in    (row_wr_en),
+            .waddr_in  (wr_index),
+            .wdata_in  (wr_word[col*TILE_WIDTH+:TILE_WIDTH]),
+            .wmask_in  ({TILE_WIDTH{1'b1}})
+          );
+        end
+      end
+    end
+
+    // Read row select
+    assign rd_word   = row_word[rd_row_q];
+    assign rd_data_o = rd_word[WIDTH-1:0];
+
+  end
 
 endmodule

@@ -1,0 +1,55 @@
+# =============================================================================
+# sps_top.sdc : clock and port timing at 480 MHz
+# =============================================================================
+
+# The same constraints serve the top and each unit synthesized alone, so
+# ports are found by direction and only clk_i and rst_ni are named. Times
+# are in ps.
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clock_period 2083
+
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# Skew and jitter of the clock tree, which is not built yet
+set_clock_uncertainty 50 [get_clocks clk_i]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# The logic around the block registers each interface, and its wires and
+# gates take at most 30% of the period on either side.
+set input_delay_max  625
+set input_delay_min  40
+set output_delay_max 625
+set output_delay_min 20
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $input_delay_max  -clock clk_i $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk_i $data_inputs
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Design rules
+# -----------------------------------------------------------------------------
+
+set_max_fanout 16 [current_design]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+
+# rst_ni asserts asynchronously and is released through the reset
+# synchronizer, so paths from it are false. Its net is not buffered before
+# placement, and timing it here would only measure that. The synchronizer's
+# output is timed to the reset pins as recovery.
+set_false_path -from [get_ports rst_ni]
