@@ -196,24 +196,28 @@ several stages and keeps 40 fraction bits in the anchor. Slot metadata
 stored packets. A 256-bit summary in flops marks the 64-slot words that hold a
 present bit, so the first present slot at or after the play pointer within a
 ring is found in a fixed number of cycles. Each flow has one leaf in the
-playout timer queue, and re-arming overwrites it. The playout holds a flow's
-credit while the shaper's regulator buffer is empty and releases at most one
-packet per credit.
+playout timer queue, and re-arming overwrites it. The playout holds one
+credit per free place of the shaper's regulator buffer, two after ENABLE, and
+releases at most one packet per credit.
 
 5.2 Shaper
 ----------
 
-A RELEASE fills the flow's one-packet regulator buffer. While the packet
-waits, the shaper computes its products L × RATE_T and ⌈L × RATE_X⌉, which
-take several pipeline stages. The packet enters the EDD queue when it is
-eligible, and otherwise waits in the regulator timer queue. Entry returns the
-credit to the playout. The EDD queue is keyed by {class, due date, entry
+A RELEASE fills one of the two places of the flow's regulator buffer. While
+the packet waits, the shaper computes its products L × RATE_T and
+⌈L × RATE_X⌉, which take several pipeline stages. The older waiting packet
+enters the EDD queue when it is eligible, and otherwise waits in the
+regulator timer queue. Entry returns a credit to the playout. The second
+place exists because the credit round trip through the playout takes about
+24 cycles: with one place, a flow's next packet arrived only after its
+scheduled packet had left, and 128-byte line rate over eight flows of
+unequal shares reached 77.0 Mpps of the 82.2 Mpps offered. The EDD queue is keyed by {class, due date, entry
 stamp}, and an extraction starts at most once every four cycles, when the
 port pacer's next start has been reached and the egress is ready.
 
 A departure feeds back into the flow's GCRA state. The regulator computes the
 next TDT and G from the stored products and, if the regulator buffer holds a
-packet, enters it or arms its timer. This loop from a departure to the flow's
+packet, enters the older one or arms its timer. This loop from a departure to the flow's
 next entry takes 6 cycles, because the next packet is already in the shaper
 with its products, and needs no round trip to the playout. Together with the
 11 cycles from entry to the earliest extraction it limits a single flow to

@@ -7,8 +7,10 @@ worked through it step by step, among them operations that meet on the same
 state, full queues, errors and resets in mid-operation, and its budgets were
 recomputed. Each fault below was shown with a failing case and the
 architecture was changed. Findings 1 to 12 come from the review of the first
-architecture, and findings S1 to S6 from the review of the fixed one. The
-fixes are specified in the interface specification.
+architecture, and findings S1 to S6 from the review of the fixed one. Finding
+T1 was measured by the line-rate test and changed the architecture again, and
+findings T2 to T5 come from the review of that change. The fixes are
+specified in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -178,3 +180,44 @@ fixes are specified in the interface specification.
        FREE without advancing B. Only FREEs from the egress and discards
        below the play pointer advance B.
      - Merge testbench: free_without_advance_case6. Playout testbench: errored write freed without advance
+   * - T1
+     - 128-byte frames on both legs at 82.2 Mpps over eight flows of unequal
+       shares. A flow gets one packet per credit round trip through the
+       playout, about 24 cycles, while its share needs one in 20, so the
+       port carries 77.0 Mpps.
+     - High
+     - The regulator buffer has two places per flow and the playout holds
+       one credit per free place, so the next packet waits in the shaper
+       before its predecessor departs. The port carries 82.2 Mpps.
+     - Top level: line_rate_128_byte_frames. Playout testbench:
+       test_playout_credits. Shaper testbench: test_shaper_places
+   * - T2
+     - With two credits, a packet stored within an evaluation's latency
+       after the release of a later, overdue packet is released or
+       discarded depending on the order of the two in the playout pipeline.
+     - Medium
+     - The datasheet states both outcomes. The packet's own deadline has
+       passed in both.
+     - Specification only, no test yet
+   * - T3
+     - N = 4, packet 10 waits for G in the regulator, 12 is released past a
+       skipped 11, the late copy of 11 is discarded and B becomes 12. Packet
+       14 maps to the slot of 10 and is dropped as an overrun.
+     - Low
+     - Stated as a limitation of the window guarantee.
+     - Specification only, no test yet
+   * - T4
+     - REG_PLACES set to 3 or 1 makes the regulator's one-bit place index
+       and two-bit counts overwrite or overrun a place.
+     - Low
+     - The regulator refuses to elaborate with any other value than 2.
+     - Elaboration (make lint)
+   * - T5
+     - The datasheet and the reference model still describe one place and
+       one credit, so the specification decides against the design in the
+       gap-fill case of finding T2.
+     - High
+     - The datasheet describes two places and two credits. The reference
+       model's playout and shaper still hold one credit and are listed as a
+       known issue.
+     - Top level: test_merge_cases, test_datapath

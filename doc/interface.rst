@@ -865,7 +865,7 @@ in order. The checks are made in the order of the table below.
 Write                       Outcome                                      Counter
 =========================== ============================================ ==============
 ENABLE command              P none, anchor and timer cleared, the        none
-                            playout holds the flow's credit
+                            playout holds the flow's two credits
 DISABLE command             The present slots of the ring are returned    FC_FLUSHED
                             by word FREEs (advance clear), the timer is
                             cleared and the flow disabled at the playout
@@ -886,23 +886,25 @@ even when it carries the error flag.
 ------------
 
 The playout evaluates a flow when it stores a write of the flow, when the
-flow's credit returns and when the flow's timer expires. An evaluation looks
+flow's credits return and when the flow's timer expires. An evaluation looks
 for c, the lowest present extended sequence number in [P, P + N).
 
-- If the playout holds the credit and now ≥ deadline(c), it releases c to the
+- If the playout holds a credit and now ≥ deadline(c), it releases c to the
   shaper with the credit. The numbers from P to c − 1 are skipped and counted
   in FC_SKIPPED, P = c + 1, the slot is no longer present, and the release
   time is ``now``.
 - If now < deadline(c), the timer of the flow is set to deadline(c), replacing
   any earlier setting. It expires in the first cycle in which now ≥ its time.
-- Otherwise the flow waits for its credit.
+- Otherwise the flow waits for a credit.
 
 A missing sequence number is therefore skipped only when the deadline of the
 next present packet has passed, and a missing packet that is stored before
-then is released first, at its own deadline. The playout holds the flow's
-credit while the shaper's regulator buffer for the flow is empty. It releases
-at most one packet per credit, and the credit comes back when that packet
-enters the scheduler.
+then is released first, at its own deadline. The shaper's regulator buffer
+has two places per flow (REG_PLACES), and the playout holds one credit for
+each free place, two after ENABLE. It releases at most one packet per
+credit, a credit comes back when a packet leaves the regulator buffer for
+the scheduler, and a release that leaves the flow a credit evaluates the
+flow again.
 
 12 Shaper
 =========
@@ -914,17 +916,18 @@ The shaper follows the GCRA traffic shaper of "An ATM Traffic Shaper for
 Delay-Sensitive and Delay-Insensitive VBR Services", Sections 3.2 and 3.3. Its
 time slot becomes one nanosecond, and the interval charged after a packet is
 that packet's frame length L times the flow's rate. L is TL + 14, or TL + 18
-when VLAN_EN is set. Each flow has a regulator buffer for one released packet
-and GCRA state, which is TDT with 32 fraction bits and an integer G.
+when VLAN_EN is set. Each flow has a regulator buffer for two released
+packets, which enter the scheduler in release order, and GCRA state, which is
+TDT with 32 fraction bits and an integer G.
 
-The packet in a flow's regulator buffer enters the scheduler at the eligible
+The older packet in a flow's regulator buffer enters the scheduler at the eligible
 time ET. ET is the first integer ``now`` at or after max{release time, G} at
 which the flow has no packet in the scheduler, and not before the regulator
 has finished the flow's previous departure (Section 12.4). The first packet
 after ENABLE has no G. At entry the packet gets its due date. For the first
 packet after ENABLE, TDT = ET and due = ET + δ. For a later packet
 due = max{⌈TDT⌉, ET + δ}, which is ET + max{TDT − ET, δ} rounded up. At entry
-the flow's credit returns to the playout. δ is computed when the
+one of the flow's credits returns to the playout. δ is computed when the
 flow's parameters are written, from the nominal length:
 
     δ = max{0, min{⌊L_nom × RATE_T⌋ − ⌈L_nom × RATE_X⌉ + 1, TAU}}
@@ -969,8 +972,11 @@ PORT_OVERHEAD applies from the next departure.
 -------------------------
 
 After a departure the regulator needs FLOW_LOOP_CYCLES = 6 cycles to compute
-the flow's next G and return the packet's credit, and a later packet of the
-same flow can be extracted no sooner than 15 cycles after the previous one. A
+the flow's next G and enter the flow's next waiting packet, and a later
+packet of the same flow can be extracted no sooner than 15 cycles after the
+previous one. The second place of the regulator buffer covers the credit
+round trip through the playout (about 24 cycles), so that packet is already
+waiting. A
 single flow is therefore limited to 32 Mpps, which is line rate for frames
 of about 370 bytes and up, and line rate at 128-byte frames (84.5 Mpps)
 needs at least three flows.
@@ -995,6 +1001,8 @@ named in the first column.
 Event in cycle c                             Effect
 ============================================ ==================================
 RELEASE accepted, event queue empty          Eligibility tested in cycle c + 10
+RELEASE behind a waiting packet              Tested at the older packet's
+                                             departure
 Entry into the EDD queue                     Extractable from cycle c + 11
 Priority queue update accepted               Shown at the root from c + 9
 Priority queue pop                           Root valid again from c + 4
@@ -1122,9 +1130,9 @@ those that reach it later. The command acts in the units as listed below.
   of all earlier writes.
 - The playout acts as in Section 11.2.
 - The shaper starts the flow's GCRA state afresh on ENABLE (Section 12.1). On
-  DISABLE it discards a packet waiting in the flow's regulator buffer and
-  returns its slot by a FREE with advance clear, and then completes the
-  disable. A packet already in the scheduler departs normally and keeps the
+  DISABLE it discards the packets waiting in the flow's regulator buffer, at
+  most two, and returns their slots by FREEs with advance clear, older first,
+  and then completes the disable. A packet already in the scheduler departs normally and keeps the
   flow busy until then.
 
 15 Reset and initialization
@@ -1190,7 +1198,7 @@ or resource, or states that their order is free.
    * - A DISABLE and packets of the flow in flight
      - Packets looked up before the DISABLE are handled as for an enabled
        flow until the playout, where the DISABLE flushes those still present.
-       A packet in the regulator buffer is discarded, and one in the
+       The packets in the regulator buffer are discarded, and one in the
        scheduler departs. Packets looked up after the DISABLE are counted in
        RXC_DISABLED.
    * - FLOW_CMD WRITE or ENABLE to an enabled or busy flow, or DISABLE to a
@@ -1215,9 +1223,13 @@ or resource, or states that their order is free.
        it is pending
      - The pending command keeps the values it was started with. A FLOW_CMD
        READ overwrites FLOW_PARAM when it completes.
-   * - A WRITTEN, a credit return and a timer expiry of one flow
+   * - A WRITTEN, a credit return, a timer expiry and the evaluation after
+       a release of one flow
      - Handled in one in-order pipeline, so no stored packet is missed by an
-       evaluation. Their order is free and leads to the same releases.
+       evaluation, and their order is free. A packet stored within 7 cycles
+       after an evaluation that releases a later packet whose deadline has
+       passed may be released first or discarded below P, depending on that
+       order. Its own deadline has passed in both cases.
    * - A write that clears CTRL.RX_ENABLE and a frame in progress
      - The frame is finished normally. Frames that start later are counted
        in RXC_NOT_READY.
@@ -1272,6 +1284,10 @@ properties below:
   this case, and it needs a discard that is still on the way while the
   flow advances by N packets.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
+- B can pass a released packet that still waits in the shaper, when later
+  packets have left and a skipped one was discarded. Until that packet
+  departs, a packet N above it that maps to its slot is dropped as an
+  overrun.
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
   then map above H, so packets that the other leg had already delivered are

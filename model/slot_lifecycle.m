@@ -14,6 +14,7 @@ const
   RING  : 2;
   QLEN  : 4;
   NFREE : 6;
+  PLACES : 2;
 
 type
   seq_t    : 0..NSEQ-1;
@@ -22,6 +23,8 @@ type
   leg_t    : 0..1;
   qidx_t   : 0..QLEN-1;
   qcount_t : 0..QLEN;
+  credit_t : 0..PLACES;
+  place_t  : 0..PLACES-1;
   fidx_t   : 0..NFREE-1;
 
   slot_state_e : enum {
@@ -73,14 +76,13 @@ var
   play_started   : boolean;
   play_enabled   : boolean;
   play_ptr       : seqx_t;
-  credit         : boolean;
-  credit_msg     : boolean;
+  credit         : credit_t;
+  credit_msg     : credit_t;
 
   -- shaper
   shaper_cmd     : boolean;
-  reg_valid      : boolean;
-  reg_slot       : slot_t;
-  reg_seq        : seq_t;
+  reg_count      : credit_t;
+  reg_seq        : array [place_t] of seq_t;
   edd_valid      : boolean;
   edd_slot       : slot_t;
   edd_seq        : seq_t;
@@ -173,11 +175,10 @@ begin
   play_started := false;
   play_enabled := true;
   play_ptr     := 0;
-  credit       := true;
-  credit_msg   := false;
+  credit       := PLACES;
+  credit_msg   := 0;
   shaper_cmd   := false;
-  reg_valid    := false;
-  undefine reg_slot;
+  reg_count    := 0;
   undefine reg_seq;
   edd_valid    := false;
   undefine edd_slot;
@@ -338,7 +339,7 @@ end;
 
 ruleset c : seq_t do
   rule "deadline of the first present packet passes"
-    play_enabled & play_started & credit &
+    play_enabled & play_started & credit > 0 &
     c >= play_ptr & c < play_ptr + RING &
     slot_state[slot_of(c)] = S_PRESENT & slot_seq[slot_of(c)] = c &
     (forall p : seq_t do
@@ -348,22 +349,21 @@ ruleset c : seq_t do
   ==>
   begin
     play_ptr := c + 1;
-    credit   := false;
+    credit   := credit - 1;
     slot_state[slot_of(c)] := S_RELEASED;
-    assert !reg_valid "RELEASE into a full regulator buffer";
-    reg_valid := true;
-    reg_slot  := slot_of(c);
-    reg_seq   := c;
+    assert reg_count < PLACES "RELEASE into a full regulator buffer";
+    reg_seq[reg_count] := c;
+    reg_count := reg_count + 1;
   end;
 end;
 
 rule "credit returns to the playout"
-  credit_msg
+  credit_msg > 0
 ==>
 begin
-  assert !credit "second credit";
-  credit     := true;
-  credit_msg := false;
+  assert credit < PLACES "credit beyond the regulator places";
+  credit     := credit + 1;
+  credit_msg := credit_msg - 1;
 end;
 
 -- =============================================================================
@@ -374,31 +374,37 @@ rule "disable reaches the shaper"
   shaper_cmd
 ==>
 begin
-  if reg_valid then
-    slot_state[reg_slot] := S_RETURNING;
-    send_free(false, reg_slot, reg_seq, false);
-    reg_valid := false;
-    undefine reg_slot;
-    undefine reg_seq;
+  for p : place_t do
+    if p < reg_count then
+      slot_state[slot_of(reg_seq[p])] := S_RETURNING;
+      send_free(false, slot_of(reg_seq[p]), reg_seq[p], false);
+    end;
   end;
+  reg_count := 0;
+  undefine reg_seq;
   shaper_cmd   := false;
   disable_done := true;
 end;
 
-rule "packet enters the scheduler"
-  reg_valid & !edd_valid & !shaper_cmd
+rule "oldest waiting packet enters the scheduler"
+  reg_count > 0 & !edd_valid & !shaper_cmd
 ==>
 begin
-  assert slot_state[reg_slot] = S_RELEASED "entry of a slot not released";
-  slot_state[reg_slot] := S_QUEUED;
+  assert slot_state[slot_of(reg_seq[0])] = S_RELEASED "entry of a slot not released";
+  slot_state[slot_of(reg_seq[0])] := S_QUEUED;
   edd_valid  := true;
-  edd_slot   := reg_slot;
-  edd_seq    := reg_seq;
-  reg_valid  := false;
-  undefine reg_slot;
-  undefine reg_seq;
-  assert !credit_msg "credit already in flight";
-  credit_msg := true;
+  edd_slot   := slot_of(reg_seq[0]);
+  edd_seq    := reg_seq[0];
+  for p : place_t do
+    if p + 1 < reg_count then
+      reg_seq[p] := reg_seq[p + 1];
+    else
+      undefine reg_seq[p];
+    end;
+  end;
+  reg_count  := reg_count - 1;
+  assert credit_msg < PLACES "credits in flight beyond the places";
+  credit_msg := credit_msg + 1;
 end;
 
 rule "packet departs and its read is issued"
@@ -449,9 +455,9 @@ invariant "claimed bit matches slot ownership"
     claimed[sl] = (slot_state[sl] != S_FREE)
   end;
 
-invariant "one credit token while enabled"
+invariant "a credit token per regulator place while enabled"
   (play_enabled & !shaper_cmd & !disable_done) ->
-    ((credit ? 1 : 0) + (credit_msg ? 1 : 0) + (reg_valid ? 1 : 0) = 1);
+    (credit + credit_msg + reg_count = PLACES);
 
 invariant "window base never passes the play pointer"
   play_started -> base <= play_ptr;

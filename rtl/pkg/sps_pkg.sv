@@ -87,6 +87,10 @@ package sps_pkg;
   // that extraction on the 2 or 3 ns steps of now loses no port time.
   localparam int unsigned PACER_SLACK_NS  = 4;
 
+  // Places in a flow's regulator buffer, and credits the playout holds for
+  // it. Two cover the credit round trip through the playout.
+  localparam int unsigned REG_PLACES      = 2;
+
   // ===========================================================================
   // Flow commands
   // ===========================================================================

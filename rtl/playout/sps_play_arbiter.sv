@@ -4,7 +4,10 @@
 
 module sps_play_arbiter
   import sps_pkg::*;
-(
+  import sps_playout_pkg::*;
+#(
+    parameter int unsigned CREDITS = 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -27,15 +30,15 @@ module sps_play_arbiter
     output logic              query_busy_o,
 
     // Next evaluation
-    output logic              pick_valid_o,
-    output logic [FLOW_W-1:0] pick_flow_o,
-    output logic              pick_credit_o,
-    input  logic              pick_take_i
+    output logic                pick_valid_o,
+    output logic [  FLOW_W-1:0] pick_flow_o,
+    output logic [CREDIT_W-1:0] pick_credits_o,
+    input  logic                pick_take_i
 );
 
   `include "sps_assert.svh"
 
-  logic [NUM_FLOWS-1:0] credit_q;
+  logic [NUM_FLOWS-1:0][CREDIT_W-1:0] credit_q;
   logic [NUM_FLOWS-1:0] wake_q;
   logic [NUM_FLOWS-1:0] busy_q;
   logic [NUM_FLOWS-1:0] request;
@@ -57,8 +60,8 @@ module sps_play_arbiter
         logic drop;
         take = pick_take_i && (pick_flow_o == FLOW_W'(f));
         drop = drop_valid_i && (drop_flow_i == FLOW_W'(f));
-        credit_q[f] <= (credit_q[f] && !take && !drop)
-                    || (credit_valid_i && (credit_flow_i == FLOW_W'(f)));
+        credit_q[f] <= ((take || drop) ? '0 : credit_q[f])
+                    + CREDIT_W'(credit_valid_i && (credit_flow_i == FLOW_W'(f)));
         wake_q[f]   <= (wake_q[f] && !take && !drop)
                     || (fire_valid_i && (fire_flow_i == FLOW_W'(f)))
                     || (wake_valid_i && (wake_flow_i == FLOW_W'(f)));
@@ -68,7 +71,12 @@ module sps_play_arbiter
     end
   end
 
-  assign request      = (credit_q | wake_q) & ~busy_q;
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      request[f] = ((credit_q[f] != '0) || wake_q[f]) && !busy_q[f];
+    end
+  end
+
   assign query_busy_o = busy_q[query_flow_i];
 
   // ===========================================================================
@@ -84,14 +92,14 @@ module sps_play_arbiter
       .pick_take_i (pick_take_i)
   );
 
-  assign pick_credit_o = credit_q[pick_flow_o];
+  assign pick_credits_o = credit_q[pick_flow_o];
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  // The shaper holds at most one credit of a flow
-  `SPS_ASSERT(a_arb_one_credit, credit_valid_i |-> !credit_q[credit_flow_i])
+  // The shaper returns no more credits than the flow has
+  `SPS_ASSERT(a_arb_credit_bound, credit_valid_i |-> 32'(credit_q[credit_flow_i]) < CREDITS)
   `SPS_ASSERT(a_arb_lock_free, lock_valid_i |-> !busy_q[lock_flow_i])
   `SPS_ASSERT(a_arb_unlock_held, unlock_valid_i |-> busy_q[unlock_flow_i])
   `SPS_ASSERT(a_arb_one_issue, !(lock_valid_i && pick_take_i))

@@ -20,10 +20,10 @@ module sps_play_issue
     output logic                             head_take_o,
 
     // Evaluation
-    input  logic              pick_valid_i,
-    input  logic [FLOW_W-1:0] pick_flow_i,
-    input  logic              pick_credit_i,
-    output logic              pick_take_o,
+    input  logic                pick_valid_i,
+    input  logic [  FLOW_W-1:0] pick_flow_i,
+    input  logic [CREDIT_W-1:0] pick_credits_i,
+    output logic                pick_take_o,
 
     // Flush walk
     input  logic                   flush_valid_i,
@@ -116,10 +116,10 @@ module sps_play_issue
       issue_op_o.flow = flush_flow_i;
       issue_op_o.slot = {flush_word_i, BIT_W'(0)};
     end else if (pick_take_o) begin
-      issue_op_o        = '0;
-      issue_op_o.kind   = OP_EVAL;
-      issue_op_o.flow   = pick_flow_i;
-      issue_op_o.credit = pick_credit_i;
+      issue_op_o         = '0;
+      issue_op_o.kind    = OP_EVAL;
+      issue_op_o.flow    = pick_flow_i;
+      issue_op_o.credits = pick_credits_i;
     end else if (!head_i.is_cmd) begin
       issue_op_o.kind = OP_STORE;
     end else if (head_enable) begin

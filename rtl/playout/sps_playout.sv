@@ -5,7 +5,10 @@
 module sps_playout
   import sps_pkg::*;
   import sps_playout_pkg::*;
-(
+#(
+    // Places per flow in the shaper's regulator buffer
+    parameter int unsigned CREDITS = 1
+) (
     input logic                     clk_i,
     input logic                     rst_ni,
     input logic        [TIME_W-1:0] now_i,
@@ -38,6 +41,10 @@ module sps_playout
 );
 
   `include "sps_assert.svh"
+
+  if ((CREDITS == 0) || (CREDITS >= (1 << CREDIT_W))) begin : g_credits_check
+    $error("CREDITS must lie between 1 and %0d", (1 << CREDIT_W) - 1);
+  end
 
   // ===========================================================================
   // Types
@@ -162,7 +169,7 @@ module sps_playout
   logic                    drop;
   logic                    pick_valid;
   logic [      FLOW_W-1:0] pick_flow;
-  logic                    pick_credit;
+  logic [    CREDIT_W-1:0] pick_credits;
   logic                    pick_take;
   logic                    head_busy;
   logic                    lock;
@@ -183,7 +190,9 @@ module sps_playout
   logic                    commit_store;
   logic                    free_done;
 
-  sps_play_arbiter u_arbiter (
+  sps_play_arbiter #(
+      .CREDITS(CREDITS)
+  ) u_arbiter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .credit_valid_i(credit_valid_i),
@@ -202,7 +211,7 @@ module sps_playout
       .query_busy_o  (head_busy),
       .pick_valid_o  (pick_valid),
       .pick_flow_o   (pick_flow),
-      .pick_credit_o (pick_credit),
+      .pick_credits_o(pick_credits),
       .pick_take_i   (pick_take)
   );
 
@@ -250,7 +259,7 @@ module sps_playout
       .head_take_o    (head_take),
       .pick_valid_i   (pick_valid),
       .pick_flow_i    (pick_flow),
-      .pick_credit_i  (pick_credit),
+      .pick_credits_i (pick_credits),
       .pick_take_o    (pick_take),
       .flush_valid_i  (flush_valid),
       .flush_end_i    (flush_end),
@@ -519,6 +528,7 @@ module sps_playout
   candidate_t                       first7;
   play_state_t                      old_state;
   play_state_t                      new_state;
+  logic        [        CREDIT_W:0] credits_now;
   logic                             credit_now;
   logic                             live;
   logic                             released;
@@ -532,15 +542,16 @@ module sps_playout
 
   // An evaluation acts only on a flow that was enabled and started when it
   // read the play state, because the search started from that P.
-  assign first7     = first_of(s7_search_q, cur[7].other);
-  assign live       = cur[7].searched && old_state.enabled && first7.valid;
-  assign old_state  = cur[7].state;
-  assign credit_now = old_state.credit || cur[7].op.credit;
-  assign below      = old_state.started && seq_lt(cur[7].op.seq, old_state.pointer);
-  assign target     = (cur[7].op.kind == OP_EVAL) ? first7.slot : cur[7].op.slot;
-  assign target_bit = SLOT_WORD_BITS'(1) << target[BIT_W-1:0];
-  assign base_word  = target[SLOT_W-1:BIT_W];
-  assign flushed    = base & ring_bits(cur[7].ring);
+  assign first7      = first_of(s7_search_q, cur[7].other);
+  assign live        = cur[7].searched && old_state.enabled && first7.valid;
+  assign old_state   = cur[7].state;
+  assign credits_now = (CREDIT_W + 1)'(old_state.credits) + (CREDIT_W + 1)'(cur[7].op.credits);
+  assign credit_now  = (credits_now != '0);
+  assign below       = old_state.started && seq_lt(cur[7].op.seq, old_state.pointer);
+  assign target      = (cur[7].op.kind == OP_EVAL) ? first7.slot : cur[7].op.slot;
+  assign target_bit  = SLOT_WORD_BITS'(1) << target[BIT_W-1:0];
+  assign base_word   = target[SLOT_W-1:BIT_W];
+  assign flushed     = base & ring_bits(cur[7].ring);
 
   always_comb begin
     new_state    = old_state;
@@ -567,9 +578,9 @@ module sps_playout
           plane_bits = base | target_bit;
         end
         OP_EVAL: begin
-          released         = live && first7.due && credit_now;
-          state_wr         = 1'b1;
-          new_state.credit = credit_now && !released;
+          released          = live && first7.due && credit_now;
+          state_wr          = 1'b1;
+          new_state.credits = CREDIT_W'(credits_now - (CREDIT_W + 1)'(released));
           if (released) begin
             new_state.pointer = first7.seq_next;
           end
@@ -578,7 +589,7 @@ module sps_playout
         end
         OP_ENABLE: begin
           state_wr  = 1'b1;
-          new_state = '{enabled: 1'b1, started: 1'b0, credit: 1'b1, pointer: '0};
+          new_state = '{enabled: 1'b1, started: 1'b0, credits: CREDIT_W'(CREDITS), pointer: '0};
         end
         OP_DISABLE: begin
           state_wr          = 1'b1;
@@ -619,7 +630,8 @@ module sps_playout
     end
   end
 
-  // Requests raised by the commit
+  // Requests raised by the commit. A release that leaves the flow a credit
+  // wakes the flow again, so that its next due packet follows at once.
   logic enable7;
   logic evaluate7;
   logic store7;
@@ -631,7 +643,7 @@ module sps_playout
   assign flush7      = cur[7].valid && (cur[7].op.kind == OP_FLUSH);
   assign flush_start = cur[7].valid && (cur[7].op.kind == OP_DISABLE);
   assign free_done   = store7 || flush7;
-  assign wake        = commit_store;
+  assign wake        = commit_store || (released && (new_state.credits != '0));
   assign unlock      = evaluate7 || enable7 || flush_start;
   assign timer_req   = (evaluate7 && live && !first7.due && credit_now) || enable7;
   assign timer_set   = evaluate7;
@@ -770,8 +782,7 @@ module sps_playout
 
   // Credit and release
   `SPS_ASSERT(a_play_release_credit, released |-> credit_now)
-  `SPS_ASSERT(a_play_one_credit,
-              evaluate7 && old_state.enabled |-> !(cur[7].op.credit && old_state.credit))
+  `SPS_ASSERT(a_play_credit_bound, evaluate7 && old_state.enabled |-> 32'(credits_now) <= CREDITS)
   `SPS_ASSERT(a_play_release_present, released |-> (base & target_bit) != '0)
   `SPS_ASSERT(
       a_play_release_fetched,

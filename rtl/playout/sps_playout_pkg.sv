@@ -27,6 +27,9 @@ package sps_playout_pkg;
   localparam int unsigned FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int unsigned FLUSHED_W = 7;
 
+  // One credit per place of the shaper's regulator buffer, three at most
+  localparam int unsigned CREDIT_W = 2;
+
   // ===========================================================================
   // Events from the time map
   // ===========================================================================
@@ -54,10 +57,10 @@ package sps_playout_pkg;
   localparam int unsigned RING_W = $bits(ring_t);
 
   typedef struct packed {
-    logic             enabled;
-    logic             started;
-    logic             credit;
-    logic [EXT_W-1:0] pointer;
+    logic                enabled;
+    logic                started;
+    logic [CREDIT_W-1:0] credits;
+    logic [EXT_W-1:0]    pointer;
   } play_state_t;
 
   localparam int unsigned PLAY_STATE_W = $bits(play_state_t);
@@ -86,7 +89,7 @@ package sps_playout_pkg;
   typedef struct packed {
     op_e                     kind;
     logic [FLOW_W-1:0] flow;
-    logic                    credit;
+    logic [CREDIT_W-1:0]     credits;
     logic [EXT_W-1:0]        seq;
     logic [SLOT_W-1:0]       slot;
     logic [LEN_W-1:0]        length;

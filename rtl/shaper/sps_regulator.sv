@@ -46,39 +46,62 @@ module sps_regulator
   output logic  [   FLOW_W-1:0] disable_done_flow_o
 );
 
+  // The place index and the held counts are one and two bits wide
+  if (REG_PLACES != 2) begin : g_places
+    $error("sps_regulator is built for two regulator places");
+  end
+
   `include "sps_assert.svh"
 
-  stage1_t                   m1_q;
-  stage2_t                   m2_q;
-  stage3_t                   m3_q;
-  stage4_t                   m4_q;
-  stage5_t                   m5_q;
+  stage1_t                       m1_q;
+  stage2_t                       m2_q;
+  stage3_t                       m3_q;
+  stage4_t                       m4_q;
+  stage5_t                       m5_q;
 
   // ===========================================================================
   // Flow memories
   // ===========================================================================
 
-  logic                      issue_valid;
-  event_e                    issue_kind;
-  logic         [FLOW_W-1:0] issue_flow;
-  gcra_t                     gcra_rd;
-  buffer_t                   buffer_rd;
-  sched_param_t              param_rd;
-  logic                      gcra_wr_en;
-  gcra_t                     gcra_wr_data;
+  logic                          issue_valid;
+  event_e                        issue_kind;
+  logic         [    FLOW_W-1:0] issue_flow;
+  gcra_t                         gcra_rd;
+  buffer_t      [REG_PLACES-1:0] buffer_rd;
+  sched_param_t                  param_rd;
+  logic                          gcra_wr_en;
+  gcra_t                         gcra_wr_data;
 
-  sps_ram_1r1w #(
-    .DEPTH(NUM_FLOWS),
-    .WIDTH($bits(buffer_t))
-  ) u_buffer_ram (
-    .clk_i    (clk_i),
-    .rd_en_i  (issue_valid),
-    .rd_addr_i(issue_flow),
-    .rd_data_o(buffer_rd),
-    .wr_en_i  (init_busy_i || buffer_valid_i),
-    .wr_addr_i(init_busy_i ? init_addr_i : buffer_flow_i),
-    .wr_data_i(init_busy_i ? '0 : buffer_i)
-  );
+  // Released packets are written to the places of a flow in turn and leave
+  // them in the same order. Every event reads both places, and the decision
+  // picks the older packet by the read place of its own cycle.
+  logic         [ NUM_FLOWS-1:0] write_place_q;
+  logic                          write_place;
+
+  assign write_place = write_place_q[buffer_flow_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_place_q <= '0;
+    end else if (buffer_valid_i) begin
+      write_place_q[buffer_flow_i] <= !write_place;
+    end
+  end
+
+  for (genvar place = 0; place < REG_PLACES; place++) begin : g_place
+    sps_ram_1r1w #(
+      .DEPTH(NUM_FLOWS),
+      .WIDTH($bits(buffer_t))
+    ) u_buffer_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (issue_valid),
+      .rd_addr_i(issue_flow),
+      .rd_data_o(buffer_rd[place]),
+      .wr_en_i  (init_busy_i || (buffer_valid_i && (write_place == 1'(place)))),
+      .wr_addr_i(init_busy_i ? init_addr_i : buffer_flow_i),
+      .wr_data_i(init_busy_i ? '0 : buffer_i)
+    );
+  end
 
   sps_ram_1r1w #(
     .DEPTH(NUM_FLOWS),
@@ -238,19 +261,26 @@ module sps_regulator
   assign m3_ceil_reset = m3_q.tdt_reset[FIXED_W-1:FRAC_W] + TIME_W'(m3_frac_reset);
 
   // M4: every comparison with now, for both choices of the TDT
-  stime_t now_s;
-  stime_t delta_s;
-  stime_t release_s;
-  stime_t due_keep_s;
-  stime_t due_reset_s;
-  stime_t near_limit;
+  stime_t                  now_s;
+  stime_t                  delta_s;
+  stime_t                  due_keep_s;
+  stime_t                  due_reset_s;
+  stime_t                  near_limit;
+  logic   [REG_PLACES-1:0] ge_release;
+  logic   [REG_PLACES-1:0] near_release;
 
   assign now_s       = stime_t'(now_i);
   assign delta_s     = stime_t'(m4_q.param.delta);
-  assign release_s   = stime_t'(m4_q.packet.release_time);
   assign due_keep_s  = stime_t'(m4_q.due_keep);
   assign due_reset_s = stime_t'(m4_q.due_reset);
   assign near_limit  = now_s + stime_t'(NEAR_NS);
+
+  always_comb begin
+    for (int unsigned place = 0; place < REG_PLACES; place++) begin
+      ge_release[place]   = now_s >= stime_t'(m4_q.places[place].release_time);
+      near_release[place] = stime_t'(m4_q.places[place].release_time) <= near_limit;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,7 +298,7 @@ module sps_regulator
           flow : m1_q.flow,
           adt: m1_q.adt,
           gcra: gcra_rd,
-          packet: buffer_rd,
+          places: buffer_rd,
           param: param_rd,
           period: depart_period_i,
           peak: depart_peak_i
@@ -286,7 +316,7 @@ module sps_regulator
           b: m2_b,
           ceil_tdt: m2_tdt_int + TIME_W'(m2_tdt_frac != '0),
           earliest: m2_q.gcra.earliest,
-          packet: m2_q.packet,
+          places: m2_q.places,
           param: m2_q.param
       };
 
@@ -302,7 +332,7 @@ module sps_regulator
           due_reset: m3_ceil_reset,
           tdt_new: m3_q.sel ? m3_q.tdt_reset : m3_q.tdt_keep,
           earliest: m3_q.earliest,
-          packet: m3_q.packet,
+          places: m3_q.places,
           param: m3_q.param
       };
 
@@ -314,7 +344,7 @@ module sps_regulator
           ge_keep: now_s >= m4_q.a_keep,
           ge_reset: now_s >= m4_q.a_reset,
           ge_b: now_s >= m4_q.b,
-          ge_release: now_s >= release_s,
+          ge_release: ge_release,
           keep_over_b: m4_q.a_keep >= m4_q.b,
           reset_over_b: m4_q.a_reset >= m4_q.b,
           late_keep: (due_keep_s - now_s - delta_s) > 0,
@@ -322,7 +352,7 @@ module sps_regulator
           near_keep: m4_q.a_keep <= near_limit,
           near_reset: m4_q.a_reset <= near_limit,
           near_b: m4_q.b <= near_limit,
-          near_release: release_s <= near_limit,
+          near_release: near_release,
           a_keep: m4_q.a_keep,
           a_reset: m4_q.a_reset,
           b: m4_q.b,
@@ -334,7 +364,7 @@ module sps_regulator
           entry_time: now_i,
           tdt_new: m4_q.tdt_new,
           earliest: m4_q.earliest,
-          packet: m4_q.packet,
+          places: m4_q.places,
           param: m4_q.param
       };
     end
@@ -344,43 +374,55 @@ module sps_regulator
   // Decision
   // ===========================================================================
 
-  logic   [NUM_FLOWS-1:0] in_sched_q;
-  logic   [NUM_FLOWS-1:0] buffered_q;
-  logic   [NUM_FLOWS-1:0] first_q;
-  logic   [NUM_FLOWS-1:0] arrived_q;
+  logic      [NUM_FLOWS-1:0]      in_sched_q;
+  logic      [NUM_FLOWS-1:0][1:0] held_q;
+  logic      [NUM_FLOWS-1:0]      read_place_q;
+  logic      [NUM_FLOWS-1:0]      first_q;
+  logic      [NUM_FLOWS-1:0][1:0] arrived_q;
 
-  logic                   m5_depart;
-  logic                   m5_release;
-  logic                   m5_timer;
-  logic                   m5_enable;
-  logic                   m5_disable;
-  logic                   in_sched;
-  logic                   buffered;
-  logic                   first;
-  logic                   holds;
-  logic                   room;
-  logic                   g_passed;
-  logic                   eligible;
-  logic                   enter;
-  logic                   wait_timer;
-  logic                   discard;
-  stime_t                 g_new;
-  logic   [   TIME_W-1:0] g_value;
-  logic   [   TIME_W-1:0] wait_time;
-  logic                   wait_near;
-  logic                   tdt_late;
-  logic   [    IDD_W-1:0] idd;
-  logic   [    DUE_W-1:0] due;
+  logic                           m5_depart;
+  logic                           m5_release;
+  logic                           m5_timer;
+  logic                           m5_enable;
+  logic                           m5_disable;
+  logic                           in_sched;
+  logic      [          1:0]      held;
+  logic                           buffered;
+  logic                           head_place;
+  buffer_t                        head;
+  slot_ref_t                      behind;
+  logic                           first;
+  logic                           holds;
+  logic                           room;
+  logic                           g_passed;
+  logic                           eligible;
+  logic                           enter;
+  logic                           wait_timer;
+  logic                           discard;
+  stime_t                         g_new;
+  logic      [   TIME_W-1:0]      g_value;
+  logic      [   TIME_W-1:0]      wait_time;
+  logic                           wait_near;
+  logic                           tdt_late;
+  logic      [    IDD_W-1:0]      idd;
+  logic      [    DUE_W-1:0]      due;
 
-  assign m5_depart  = m5_q.valid && (m5_q.kind == EV_DEPART);
+  assign m5_depart = m5_q.valid && (m5_q.kind == EV_DEPART);
   assign m5_release = m5_q.valid && (m5_q.kind == EV_RELEASE);
-  assign m5_timer   = m5_q.valid && (m5_q.kind == EV_TIMER);
-  assign m5_enable  = m5_q.valid && (m5_q.kind == EV_ENABLE);
+  assign m5_timer = m5_q.valid && (m5_q.kind == EV_TIMER);
+  assign m5_enable = m5_q.valid && (m5_q.kind == EV_ENABLE);
   assign m5_disable = m5_q.valid && (m5_q.kind == EV_DISABLE);
 
-  assign in_sched   = in_sched_q[m5_q.flow];
-  assign buffered   = buffered_q[m5_q.flow];
-  assign first      = first_q[m5_q.flow];
+  assign in_sched = in_sched_q[m5_q.flow];
+  assign held = held_q[m5_q.flow];
+  assign buffered = (held != '0);
+  assign head_place = read_place_q[m5_q.flow];
+  assign head = m5_q.places[head_place];
+  assign behind = '{
+          ext_seq: m5_q.places[!head_place].ext_seq,
+          slot: m5_q.places[!head_place].slot
+      };
+  assign first = first_q[m5_q.flow];
 
   // G after a departure, else the stored G
   always_comb begin
@@ -410,16 +452,17 @@ module sps_regulator
       wait_near = m5_q.keep_over_b ? m5_q.near_keep : m5_q.near_b;
     end
     if (first || g_passed) begin
-      wait_time = m5_q.packet.release_time;
-      wait_near = m5_q.near_release;
+      wait_time = head.release_time;
+      wait_near = m5_q.near_release[head_place];
     end else begin
       wait_time = g_value;
     end
   end
 
-  assign holds      = m5_release || ((m5_depart || m5_timer) && buffered);
+  // A release behind a waiting packet only takes its place in the buffer
+  assign holds      = (m5_release && !buffered) || ((m5_depart || m5_timer) && buffered);
   assign room       = m5_depart || !in_sched;
-  assign eligible   = m5_q.ge_release && (first || g_passed);
+  assign eligible   = m5_q.ge_release[head_place] && (first || g_passed);
   assign enter      = holds && room && eligible;
   assign wait_timer = holds && room && !eligible;
   assign discard    = m5_disable && buffered;
@@ -445,43 +488,60 @@ module sps_regulator
       '{tdt: m5_q.tdt_new, earliest: g_value}
       : '{tdt: {m5_q.entry_time, FRAC_W'(0)}, earliest: m5_q.earliest};
 
+  // A packet that enters on its own release was never counted as held
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_sched_q <= '0;
-      buffered_q <= '0;
-      first_q    <= '1;
-      arrived_q  <= '0;
-    end else begin
-      if (m5_q.valid) begin
-        if (enter) begin
-          in_sched_q[m5_q.flow] <= 1'b1;
-          buffered_q[m5_q.flow] <= 1'b0;
-          first_q[m5_q.flow]    <= 1'b0;
-        end else begin
-          if (m5_depart) begin
-            in_sched_q[m5_q.flow] <= 1'b0;
-          end
-          if (m5_release) begin
-            buffered_q[m5_q.flow] <= 1'b1;
-          end
-          if (discard) begin
-            buffered_q[m5_q.flow] <= 1'b0;
-          end
-          if (m5_enable) begin
-            first_q[m5_q.flow] <= 1'b1;
-          end
+      in_sched_q   <= '0;
+      held_q       <= '0;
+      read_place_q <= '0;
+      first_q      <= '1;
+    end else if (m5_q.valid) begin
+      if (enter) begin
+        in_sched_q[m5_q.flow]   <= 1'b1;
+        held_q[m5_q.flow]       <= m5_release ? held : held - 1'b1;
+        read_place_q[m5_q.flow] <= !head_place;
+        first_q[m5_q.flow]      <= 1'b0;
+      end else begin
+        if (m5_depart) begin
+          in_sched_q[m5_q.flow] <= 1'b0;
         end
         if (m5_release) begin
-          arrived_q[m5_q.flow] <= 1'b0;
+          held_q[m5_q.flow] <= held + 1'b1;
         end
-      end
-      if (arrive_valid_i) begin
-        arrived_q[arrive_flow_i] <= 1'b1;
+        if (discard) begin
+          held_q[m5_q.flow]       <= '0;
+          read_place_q[m5_q.flow] <= head_place ^ held[0];
+        end
+        if (m5_enable) begin
+          first_q[m5_q.flow] <= 1'b1;
+        end
       end
     end
   end
 
-  assign holding_o = arrived_q | buffered_q | in_sched_q;
+  // Releases on their way from the input to the decision
+  logic arrive_done;
+
+  assign arrive_done = m5_release && !(arrive_valid_i && (arrive_flow_i == m5_q.flow));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+    end else begin
+      if (arrive_done) begin
+        arrived_q[m5_q.flow] <= arrived_q[m5_q.flow] - 1'b1;
+      end
+      if (arrive_valid_i && !(m5_release && (arrive_flow_i == m5_q.flow))) begin
+        arrived_q[arrive_flow_i] <= arrived_q[arrive_flow_i] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+      holding_o[f] = (arrived_q[f] != '0) || (held_q[f] != '0) || in_sched_q[f];
+    end
+  end
 
   // ===========================================================================
   // Entry, credit and disable
@@ -502,12 +562,12 @@ module sps_regulator
           class_two: m5_q.param.class_two,
           key: {due, ~idd},
           packet: '{
-              ext_seq: m5_q.packet.ext_seq,
-              slot: m5_q.packet.slot,
-              length: m5_q.packet.length,
-              period: m5_q.packet.period,
-              peak: m5_q.packet.peak,
-              port_time: m5_q.packet.port_time
+              ext_seq: head.ext_seq,
+              slot: head.slot,
+              length: head.length,
+              period: head.period,
+              peak: head.peak,
+              port_time: head.port_time
           }
       };
       credit_valid_o <= enter;
@@ -517,14 +577,21 @@ module sps_regulator
     end
   end
 
-  // A flow frees at most one buffered packet per disable, and cannot be
-  // enabled again until that release has left, so the queue never fills.
+  // A disable queues the packets held by its flow as one entry, and the flow
+  // cannot be enabled again until they have left, so the queue never fills.
+  // The entry is popped after its last FREE.
   discard_t                            discard_data;
   discard_t                            discard_head;
   logic                                discard_push_ready;
   logic     [$clog2(FREE_DEPTH+1)-1:0] discard_count;
+  logic                                discard_pop;
+  logic                                second_q;
 
-  assign discard_data = '{flow : m5_q.flow, ext_seq: m5_q.packet.ext_seq, slot: m5_q.packet.slot};
+  assign discard_data = '{
+          flow : m5_q.flow,
+          both: (held == 2'd2),
+          packets: '{behind, '{ext_seq: head.ext_seq, slot: head.slot}}
+      };
 
   sps_ram_fifo #(
     .DEPTH(FREE_DEPTH),
@@ -537,14 +604,24 @@ module sps_regulator
     .push_ready_o(discard_push_ready),
     .pop_valid_o (free_valid_o),
     .pop_data_o  (discard_head),
-    .pop_ready_i (free_ready_i),
+    .pop_ready_i (discard_pop),
     .count_o     (discard_count)
   );
 
+  assign discard_pop = free_ready_i && (!discard_head.both || second_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else if (free_valid_o && free_ready_i) begin
+      second_q <= discard_head.both && !second_q;
+    end
+  end
+
   assign free_o = '{
           flow : discard_head.flow,
-          ext_seq: discard_head.ext_seq,
-          slot: discard_head.slot,
+          ext_seq: discard_head.packets[second_q].ext_seq,
+          slot: discard_head.packets[second_q].slot,
           word: 1'b0,
           mask: '0,
           advance: 1'b0
@@ -639,44 +716,52 @@ module sps_regulator
   // ===========================================================================
 
 `ifdef SPS_ASSERTIONS_ON
-  // Shadows of EDD occupancy and of the credit owed per released packet
-  logic [NUM_FLOWS-1:0] edd_shadow_q;
-  logic [NUM_FLOWS-1:0] owed_q;
+  // Shadows of EDD occupancy and of the credits owed for released packets
+  logic [NUM_FLOWS-1:0]      edd_shadow_q;
+  logic [NUM_FLOWS-1:0][2:0] owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edd_shadow_q <= '0;
       owed_q       <= '0;
     end else begin
+      logic [NUM_FLOWS-1:0][2:0] owed;
+      owed = owed_q;
+      if (enter) begin
+        owed[m5_q.flow] = owed[m5_q.flow] - 3'd1;
+      end
+      if (discard) begin
+        owed[m5_q.flow] = owed[m5_q.flow] - 3'(held);
+      end
+      if (arrive_valid_i) begin
+        owed[arrive_flow_i] = owed[arrive_flow_i] + 3'd1;
+      end
+      owed_q <= owed;
       if (depart_issue_i) begin
         edd_shadow_q[depart_flow_i] <= 1'b0;
       end
       if (enter) begin
         edd_shadow_q[m5_q.flow] <= 1'b1;
       end
-      if (enter || discard) begin
-        owed_q[m5_q.flow] <= 1'b0;
-      end
-      if (arrive_valid_i) begin
-        owed_q[arrive_flow_i] <= 1'b1;
-      end
     end
   end
 
   `SPS_ASSERT(a_reg_one_in_sched, enter |-> !edd_shadow_q[m5_q.flow])
   `SPS_ASSERT(a_reg_depart_in_sched, depart_issue_i |-> edd_shadow_q[depart_flow_i])
-  `SPS_ASSERT(a_reg_credit_once, enter |-> owed_q[m5_q.flow])
-  `SPS_ASSERT(a_reg_discard_owed, discard |-> owed_q[m5_q.flow])
-  `SPS_ASSERT(a_reg_release_unowed, arrive_valid_i |-> !owed_q[arrive_flow_i])
+  `SPS_ASSERT(a_reg_credit_owed, enter |-> owed_q[m5_q.flow] != 0)
+  `SPS_ASSERT(a_reg_discard_owed, discard |-> owed_q[m5_q.flow] >= 3'(held))
+  `SPS_ASSERT(a_reg_release_owed, arrive_valid_i |-> 32'(owed_q[arrive_flow_i]) < REG_PLACES)
+  `SPS_ASSERT(a_reg_held_bound, m5_q.valid |-> 32'(held) <= REG_PLACES)
 `endif
 
+  // Each flow has at most its releases, an enable and a disable queued
   `SPS_ASSERT(a_reg_queue_room, event_valid_i |-> queue_push_ready)
-  `SPS_ASSERT(a_reg_queue_bound, 32'(queue_count) <= 3 * NUM_FLOWS)
+  `SPS_ASSERT(a_reg_queue_bound, 32'(queue_count) <= (REG_PLACES + 2) * NUM_FLOWS)
   `SPS_ASSERT(a_reg_free_bound, 32'(discard_count) <= NUM_FLOWS)
   `SPS_ASSERT(a_reg_free_room, discard |-> discard_push_ready)
   `SPS_ASSERT(a_reg_timer_ready, timer_arm_q |-> timer_ready)
   `SPS_ASSERT(a_reg_timer_class, timer_min_valid |-> !timer_min_class)
-  `SPS_ASSERT(a_reg_release_room, m5_release |-> !buffered)
+  `SPS_ASSERT(a_reg_release_room, m5_release |-> 32'(held) < REG_PLACES)
   `SPS_ASSERT(a_reg_idd_range, enter && tdt_late |-> (idd <= m5_q.param.tau_lambda))
   `SPS_ASSERT_HANDSHAKE(a_reg_free, free_valid_o, free_ready_i, free_o)
   `SPS_ASSERT_KNOWN(a_reg_credit_known, credit_valid_o)

@@ -124,85 +124,91 @@ package sps_shaper_pkg;
   } stage1_t;
 
   typedef struct packed {
-    logic              valid;
-    event_e            kind;
-    logic [FLOW_W-1:0] flow;
-    logic [TIME_W-1:0] adt;
-    gcra_t             gcra;
-    buffer_t           packet;
-    sched_param_t      param;
-    logic [PROD_W-1:0] period;
-    logic [PEAK_W-1:0] peak;
+    logic                     valid;
+    event_e                   kind;
+    logic [FLOW_W-1:0]        flow;
+    logic [TIME_W-1:0]        adt;
+    gcra_t                    gcra;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
+    logic [PROD_W-1:0]        period;
+    logic [PEAK_W-1:0]        peak;
   } stage2_t;
 
   typedef struct packed {
-    logic               valid;
-    event_e             kind;
-    logic [FLOW_W-1:0]  flow;
-    logic               sel;
-    logic [FIXED_W-1:0] tdt_keep;
-    logic [FIXED_W-1:0] tdt_reset;
-    stime_t             floor_keep;
-    stime_t             floor_reset;
-    stime_t             b;
-    logic [TIME_W-1:0]  ceil_tdt;
-    logic [TIME_W-1:0]  earliest;
-    buffer_t            packet;
-    sched_param_t       param;
+    logic                     valid;
+    event_e                   kind;
+    logic [FLOW_W-1:0]        flow;
+    logic                     sel;
+    logic [FIXED_W-1:0]       tdt_keep;
+    logic [FIXED_W-1:0]       tdt_reset;
+    stime_t                   floor_keep;
+    stime_t                   floor_reset;
+    stime_t                   b;
+    logic [TIME_W-1:0]        ceil_tdt;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
   } stage3_t;
 
   typedef struct packed {
-    logic               valid;
-    event_e             kind;
-    logic [FLOW_W-1:0]  flow;
-    logic               sel;
-    stime_t             a_keep;
-    stime_t             a_reset;
-    stime_t             b;
-    logic [TIME_W-1:0]  due_keep;
-    logic [TIME_W-1:0]  due_reset;
-    logic [FIXED_W-1:0] tdt_new;
-    logic [TIME_W-1:0]  earliest;
-    buffer_t            packet;
-    sched_param_t       param;
+    logic                     valid;
+    event_e                   kind;
+    logic [FLOW_W-1:0]        flow;
+    logic                     sel;
+    stime_t                   a_keep;
+    stime_t                   a_reset;
+    stime_t                   b;
+    logic [TIME_W-1:0]        due_keep;
+    logic [TIME_W-1:0]        due_reset;
+    logic [FIXED_W-1:0]       tdt_new;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
   } stage4_t;
 
   typedef struct packed {
-    logic               valid;
-    event_e             kind;
-    logic [FLOW_W-1:0]  flow;
-    logic               sel;
-    logic               ge_keep;
-    logic               ge_reset;
-    logic               ge_b;
-    logic               ge_release;
-    logic               keep_over_b;
-    logic               reset_over_b;
-    logic               late_keep;
-    logic               late_reset;
-    logic               near_keep;
-    logic               near_reset;
-    logic               near_b;
-    logic               near_release;
-    stime_t             a_keep;
-    stime_t             a_reset;
-    stime_t             b;
-    logic [IDD_W-1:0]   idd_keep;
-    logic [IDD_W-1:0]   idd_reset;
-    logic [DUE_W-1:0]   due_keep;
-    logic [DUE_W-1:0]   due_reset;
-    logic [DUE_W-1:0]   due_delta;
-    logic [TIME_W-1:0]  entry_time;
-    logic [FIXED_W-1:0] tdt_new;
-    logic [TIME_W-1:0]  earliest;
-    buffer_t            packet;
-    sched_param_t       param;
+    logic                     valid;
+    event_e                   kind;
+    logic [FLOW_W-1:0]        flow;
+    logic                     sel;
+    logic                     ge_keep;
+    logic                     ge_reset;
+    logic                     ge_b;
+    logic [REG_PLACES-1:0]    ge_release;
+    logic                     keep_over_b;
+    logic                     reset_over_b;
+    logic                     late_keep;
+    logic                     late_reset;
+    logic                     near_keep;
+    logic                     near_reset;
+    logic                     near_b;
+    logic [REG_PLACES-1:0]    near_release;
+    stime_t                   a_keep;
+    stime_t                   a_reset;
+    stime_t                   b;
+    logic [IDD_W-1:0]         idd_keep;
+    logic [IDD_W-1:0]         idd_reset;
+    logic [DUE_W-1:0]         due_keep;
+    logic [DUE_W-1:0]         due_reset;
+    logic [DUE_W-1:0]         due_delta;
+    logic [TIME_W-1:0]        entry_time;
+    logic [FIXED_W-1:0]       tdt_new;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
   } stage5_t;
 
   typedef struct packed {
-    logic [FLOW_W-1:0] flow;
     logic [EXT_W-1:0]  ext_seq;
     logic [SLOT_W-1:0] slot;
+  } slot_ref_t;
+
+  // Packets of a flow discarded together, the older one first
+  typedef struct packed {
+    logic [FLOW_W-1:0]          flow;
+    logic                       both;
+    slot_ref_t [REG_PLACES-1:0] packets;
   } discard_t;
 
 endpackage

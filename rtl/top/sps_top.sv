@@ -365,7 +365,9 @@ module sps_top
   logic              playout_cnt_valid;
   playout_count_t    playout_cnt;
 
-  sps_playout u_playout (
+  sps_playout #(
+    .CREDITS (REG_PLACES)
+  ) u_playout (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .now_i           (now),

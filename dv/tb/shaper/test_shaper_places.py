@@ -1,0 +1,50 @@
+# =============================================================================
+# test_shaper_places.py : builds the shaper and runs the buffer place tests
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+TB_DIR = Path(__file__).resolve().parent
+ROOT = TB_DIR.parents[2]
+BUILD_DIR = Path(os.environ.get("SHAPER_BUILD_DIR", ROOT / "build" / "shaper"))
+
+SOURCES = [
+    "rtl/pkg/sps_pkg.sv",
+    "rtl/shaper/sps_shaper_pkg.sv",
+    "rtl/common/sps_ram_1r1w.sv",
+    "rtl/common/sps_fifo.sv",
+    "rtl/ingress/sps_ram_fifo.sv",
+    "rtl/shaper/sps_pqueue.sv",
+    "rtl/shaper/sps_shaper_mul.sv",
+    "rtl/shaper/sps_shaper_release.sv",
+    "rtl/shaper/sps_regulator.sv",
+    "rtl/shaper/sps_scheduler.sv",
+    "rtl/shaper/sps_shaper.sv",
+]
+
+
+def test_shaper_places():
+    sys.path.insert(0, str(TB_DIR))
+    build_dir = BUILD_DIR / "places"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[ROOT / source for source in SOURCES],
+        includes=[ROOT / "rtl" / "common"],
+        hdl_toplevel="sps_shaper",
+        build_dir=build_dir,
+        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2",
+                    "--x-assign", "unique", "--x-initial", "unique"],
+        timescale=("1ns", "1ps"),
+    )
+    runner.test(
+        hdl_toplevel="sps_shaper",
+        test_module="tb_shaper_places",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2"],
+        seed=1,
+    )
