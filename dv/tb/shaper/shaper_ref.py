@@ -1,13 +1,11 @@
 # =============================================================================
-# shaper_ref.py : shaper arithmetic, conformance checks and delay bound
+# shaper_ref.py : shaper arithmetic, conformance checks and arrivals
 # =============================================================================
 
 """Reference arithmetic of the shaper, written from its rules.
 
 Times are integer ns, rates are ns per byte in 14.32 fixed point, and every
-fractional quantity is an exact Fraction. The delay bound and the admission
-test follow "An ATM Traffic Shaper for Delay-Sensitive and Delay-Insensitive
-VBR Services", Theorem 1 and Policy 2, in units of one packet time (slot).
+fractional quantity is an exact Fraction.
 """
 
 import math
@@ -172,117 +170,6 @@ class PortPacer:
         self.next_start = (max(self.next_start, Fraction(adt - self.SLACK))
                            + Fraction((frame + self.overhead) * self.port_rate, ONE))
         return allowed
-
-
-# =============================================================================
-# Delay bound and admission (Theorem 1, Policy 2), in slots
-# =============================================================================
-
-@dataclass(frozen=True)
-class Descriptor:
-    """Output descriptor (X, T, tau) and minimal initial due date, in slots."""
-
-    x: Fraction
-    t: Fraction
-    tau: Fraction
-    delta: Fraction
-    class_two: int = 0
-
-    def count(self, span):
-        """Most packets of a conforming stream in a closed interval of span."""
-        if span < 0:
-            return 0
-        return min(math.floor(span / self.x) + 1, math.floor((span + self.tau) / self.t) + 1)
-
-    def steps(self, offset, limit):
-        """Points s in [0, limit] where count(s + offset) steps up."""
-        points = []
-        for period, start in ((self.x, Fraction(0)), (self.t, -self.tau)):
-            index = max(0, math.ceil((-offset - start) / period))
-            while True:
-                point = start + index * period - offset
-                if point > limit:
-                    break
-                if point >= 0:
-                    points.append(point)
-                index += 1
-        return points
-
-
-def _groups(connections):
-    groups = {}
-    for c in connections:
-        groups[c] = groups.get(c, 0) + 1
-    return groups
-
-
-def _busy_limit(groups):
-    """A length past which no busy period of the whole set extends."""
-    load = sum(n / c.t for c, n in groups.items())
-    if load >= 1:
-        return None
-    span = Fraction(1)
-    while True:
-        total = sum(n * c.count(span) for c, n in groups.items())
-        if total <= span:
-            return span
-        span = Fraction(total)
-
-
-def delay_bound(connections, target, y=None):
-    """d_j(y) of Theorem 1 for one connection equal to target; None when overloaded.
-
-    connections holds every admitted connection, target included. A class I
-    connection is delayed only by class I packets. A class II connection is
-    also delayed by every class I packet that arrives while it waits.
-    """
-    groups = _groups(connections)
-    y = target.delta if y is None else Fraction(y)
-    others = dict(groups)
-    others[target] -= 1
-    same = [(c, n) for c, n in others.items() if n and c.class_two == target.class_two]
-    higher = ([(c, n) for c, n in others.items() if n and not c.class_two]
-              if target.class_two else [])
-    limit = _busy_limit(groups)
-    if limit is None:
-        return None
-
-    def work(span):
-        return target.count(span) + sum(n * c.count(y + span - c.delta) for c, n in same)
-
-    def finish(span):
-        base = work(span)
-        wait = Fraction(0)
-        while True:
-            total = base + sum(n * c.count(wait + span) for c, n in higher)
-            if total <= wait + span:
-                return wait
-            wait = Fraction(total) - span
-
-    points = {Fraction(0)}
-    points.update(target.steps(Fraction(0), limit))
-    for c, _ in same:
-        points.update(c.steps(y - c.delta, limit))
-    return max(finish(span) for span in points)
-
-
-def admissible(connections, scale=Fraction(1), margin=Fraction(0)):
-    """Policy 2: d_j(delta_j) x scale + margin <= delta_j for every connection."""
-    for c in _groups(connections):
-        bound = delay_bound(connections, c)
-        if bound is None or bound * scale + margin > c.delta:
-            return False
-    return True
-
-
-def admit(requests, scale=Fraction(1), margin=Fraction(0)):
-    """Admit requests in order under Policy 2 until the first refusal."""
-    admitted = []
-    for request in requests:
-        if not admissible(admitted + [request], scale, margin):
-            break
-        admitted.append(request)
-    return admitted
 
 
 # =============================================================================

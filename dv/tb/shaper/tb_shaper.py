@@ -4,13 +4,21 @@
 
 import math
 import random
+import sys
+from dataclasses import dataclass
 from fractions import Fraction
+from pathlib import Path
 
 import cocotb
 
-from shaper_env import ShaperEnv, shape_for
-from shaper_ref import (LAMBDA_NS, Descriptor, FlowShape, admissible, admit, delay_bound,
-                        jitter_source, rate_value, reference_arrivals, to_rate)
+MODEL_DIR = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from sps_model.gcra_bound import Descriptor, admissible, admit, delay_bound  # noqa: E402
+from shaper_env import ShaperEnv, shape_for  # noqa: E402
+from shaper_ref import (LAMBDA_NS, FlowShape, jitter_source, rate_value,  # noqa: E402
+                        reference_arrivals, to_rate)
 
 MTU_LENGTH = 1486            # 1500-byte frames without a tag
 
@@ -433,10 +441,22 @@ REF_FRAME = 488
 REF_OUTPUT = (Fraction(20), Fraction("86.2323"), Fraction(800))
 REF_INPUT = (Fraction(3), Fraction("86.2323"), Fraction(1600))
 REF_RATIO = 0.99
-# Each packet time can stretch by the 2 ns step of now, and a packet becomes
-# visible to extraction up to 33 ns after its entry.
+# Measured delays may exceed the slotted bound because each packet time can
+# stretch by the 2 ns step of now, and a packet becomes visible to extraction
+# up to 33 ns after its entry.
 SERVICE_SCALE = Fraction(SLOT_NS + 3, SLOT_NS)
 VISIBLE_MARGIN = Fraction(36, SLOT_NS)
+
+
+@dataclass(frozen=True)
+class ShaperDescriptor(Descriptor):
+    """Descriptor in slots whose delta is the one the shaper computes in ns."""
+
+    shaper_delta: Fraction = Fraction(0)
+
+    @property
+    def delta(self):
+        return self.shaper_delta
 
 
 def reference_shape(class_two):
@@ -446,9 +466,9 @@ def reference_shape(class_two):
 
 
 def descriptor(shape):
-    return Descriptor(shape.peak(REF_FRAME) / SLOT_NS, shape.period(REF_FRAME) / SLOT_NS,
-                      Fraction(shape.tau, SLOT_NS), Fraction(shape.delta, SLOT_NS),
-                      shape.class_two)
+    return ShaperDescriptor(shape.peak(REF_FRAME) / SLOT_NS, shape.period(REF_FRAME) / SLOT_NS,
+                            Fraction(shape.tau, SLOT_NS), shape.class_two,
+                            Fraction(shape.delta, SLOT_NS))
 
 
 @cocotb.test()
@@ -456,12 +476,13 @@ async def reference_setup(dut):
     """Admitted set of the reference setup: no packet overdue, delays within the bound."""
     env = ShaperEnv(dut, seed=23, port_rate=to_rate(Fraction(1, 8)), overhead=24)
     await env.start()
-    shapes = [reference_shape(index % 2) for index in range(100)]
-    requests = [descriptor(shape) for shape in shapes]
-    admitted = admit(requests, SERVICE_SCALE, VISIBLE_MARGIN)
+    requests = [descriptor(reference_shape(index % 2)) for index in range(100)]
+    admitted = admit(requests)
     count = len(admitted)
     assert count >= 4, "nothing admitted"
-    assert not admissible(requests[:count + 1], SERVICE_SCALE, VISIBLE_MARGIN)
+    for class_two in (0, 1):
+        assert not admissible(admitted + [descriptor(reference_shape(class_two))])
+    shapes = [reference_shape(connection.class_two) for connection in admitted]
     bounds = {}
 
     def bound_ns(shape, idd):
@@ -493,7 +514,7 @@ async def reference_setup(dut):
         if delay > worst[shape.class_two][0]:
             worst[shape.class_two] = (delay, float(limit))
     assert not env.overdue_events
-    first_bound = [float(delay_bound(admitted, requests[k])) for k in (0, 1)]
+    first_bound = [float(delay_bound(admitted, admitted[k])) for k in (0, 1)]
     report(dut, f"{count} connections admitted by Policy 2, d(delta) = {first_bound} slots "
                 f"against delta = {float(requests[0].delta):.4f} slots")
     report(dut, f"largest scheduler delay, class I: {worst[0][0]} ns "

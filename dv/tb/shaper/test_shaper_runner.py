@@ -11,7 +11,7 @@ from cocotb_tools.runner import get_runner
 
 TB_DIR = Path(__file__).resolve().parent
 ROOT = TB_DIR.parents[2]
-BUILD_DIR = ROOT / "build" / "shaper"
+BUILD_DIR = Path(os.environ.get("SHAPER_BUILD_DIR", ROOT / "build" / "shaper"))
 
 PQUEUE_SOURCES = [
     "rtl/common/sps_ram_1r1w.sv",
@@ -41,7 +41,7 @@ def _check(results):
     assert "<failure" not in text and "<error" not in text, f"failures in {results}"
 
 
-def _run(top, sources, module, build_dir, parameters=None, env=None):
+def _run(top, sources, module, build_dir, parameters=None, env=None, test_filter=None):
     sys.path.insert(0, str(TB_DIR))
     runner = get_runner("verilator")
     runner.build(
@@ -59,6 +59,7 @@ def _run(top, sources, module, build_dir, parameters=None, env=None):
         build_dir=build_dir,
         test_dir=build_dir,
         testcase=os.environ.get("SHAPER_TESTCASE") or None,
+        test_filter=None if os.environ.get("SHAPER_TESTCASE") else test_filter,
         plusargs=[os.environ.get("SHAPER_RAND_RESET", "+verilator+rand+reset+2")],
         extra_env=env or {},
         seed=1,
@@ -75,6 +76,21 @@ def test_pqueue(leaves, key_w):
 
 def test_shaper():
     _run("sps_shaper", SHAPER_SOURCES, "tb_shaper", BUILD_DIR / "shaper")
+
+
+# Cycle tests listed in the known issues run as nodes of their own, so that
+# the list names them without hiding a failure of the others.
+CYCLE_OWN_NODES = ["release_after_departure", "port_rate_change"]
+
+
+@pytest.mark.parametrize("case", ["agreement"] + CYCLE_OWN_NODES)
+def test_shaper_cycle(case):
+    if case == "agreement":
+        test_filter = "^(?!.*(" + "|".join(CYCLE_OWN_NODES) + ")$)"
+    else:
+        test_filter = f"\\.{case}$"
+    _run("sps_shaper", SHAPER_SOURCES, "tb_shaper_cycle", BUILD_DIR / "shaper",
+         test_filter=test_filter)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,949 @@
+# =============================================================================
+# tb_shaper_cycle.py : sps_shaper against the cycle model of the shaper
+# =============================================================================
+
+import math
+import random
+import sys
+from collections import deque
+from dataclasses import dataclass, field, fields
+from fractions import Fraction
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+
+MODEL_DIR = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL_DIR) not in sys.path:
+    sys.path.insert(0, str(MODEL_DIR))
+
+from sps_model.fixed import RATE_FRAC  # noqa: E402
+from sps_model.params import FlowParams  # noqa: E402
+from sps_model.shaper import GcraChecker  # noqa: E402
+from sps_model.shaper_cycle import (CMD_DISABLE, CMD_ENABLE, ENTRY_TO_CREDIT,  # noqa: E402
+                                    LAMBDA_NS, Command, Inputs, Release, ShaperCycle)
+from shaper_env import DEPART, FLOW_PARAMS, FREE, GLOBAL_CFG, RELEASE, pack, unpack  # noqa: E402
+
+ONE = 1 << RATE_FRAC
+REALISTIC_STEPS = [2] * 11 + [3]
+GRANULARITY_NS = 33
+
+
+def rate(ns_per_byte):
+    """Nearest 14.32 value of a rate in ns per byte."""
+    return math.floor(Fraction(ns_per_byte) * ONE + Fraction(1, 2))
+
+
+def rate_for_bps(bits_per_second):
+    return rate(Fraction(8_000_000_000, bits_per_second))
+
+
+def shaping(period_ns, frame, tau, peak=Fraction(1, 4), class_two=0, vlan_en=0, nominal=None):
+    """Flow parameters for a period per frame of the given length."""
+    rate_t = rate(Fraction(period_ns) / frame)
+    rate_x = rate(Fraction(period_ns) * peak / frame)
+    return FlowParams(class_two=class_two, vlan_en=vlan_en, rate_x=rate_x, rate_t=rate_t,
+                      tau=tau, nominal_len=nominal or frame)
+
+
+def datagram(frame, params):
+    return frame - (18 if params.vlan_en else 14)
+
+
+def datasheet_delta(params):
+    """delta = max{0, min{floor(L_nom x RATE_T) - ceil(L_nom x RATE_X) + 1, TAU}}."""
+    period = Fraction(params.nominal_len * params.rate_t, ONE)
+    peak = Fraction(params.nominal_len * params.rate_x, ONE)
+    return max(0, min(math.floor(period) - math.ceil(peak) + 1, params.tau))
+
+
+# =============================================================================
+# Playout stand-in
+# =============================================================================
+
+@dataclass
+class Offer:
+    length: int
+    arrival: int
+
+
+@dataclass
+class Source:
+    params: FlowParams
+    offers: deque = field(default_factory=deque)
+    enabled: bool = False
+    credit_at: int = None
+    seq: int = 0
+    credit_seen: int = None
+    scheduled: bool = False
+    departed_seen: int = None
+
+
+@dataclass
+class Seen:
+    depart: tuple = None
+    credit: int = None
+    free: tuple = None
+    count: int = None
+    done: int = None
+
+
+# =============================================================================
+# Environment
+# =============================================================================
+
+class CycleEnv:
+    """Drives sps_shaper and the cycle model with the same inputs."""
+
+    def __init__(self, dut, seed=1, port_rate=None, overhead=24, steps=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.port_rate = rate(Fraction(1, 8)) if port_rate is None else port_rate
+        self.overhead = overhead
+        self.steps = steps or REALISTIC_STEPS
+        self.step_index = 0
+        self.now = 0
+        self.skip = None
+        self.cycle = 0
+        self.sources = {}
+        self.params = deque()
+        self.commands = deque()
+        self.script = {}
+        self.quiet = 0
+        self.turn = 0
+        self.playout_delay = (1, 6)
+        self.avoid_window = False
+        self.skip_idle = False
+        self.ready = 1
+        self.stall_left = 0
+        self.stall_rate = 0.0
+        self.stall_cycles = (2, 40)
+        self.hold_until = None
+        self.free_ready_rate = 1.0
+        self.free_ready = 1
+        self.inputs = []
+        self.seen = []
+        self.driven = {}
+        self.model = ShaperCycle(timer_policy=self._timer_choice)
+        self.model_frees = []
+        self.seen_frees = []
+        self.model_done = []
+        self.seen_done = []
+        self.checkers = {}
+        self.departures = []
+        self.failure = None
+        self.timer_first = {}
+        self.timer_delays = []
+
+    # -------------------------------------------------------------------------
+    # Start
+    # -------------------------------------------------------------------------
+
+    async def start(self, now=1000, clock=True):
+        dut = self.dut
+        # Reset and clock are written before the first evaluation, so no
+        # property sees the random state of the flops. A later start leaves
+        # the read-only phase of the previous run first.
+        if get_sim_time("step") > 0:
+            await Timer(1, unit="ns")
+        dut.rst_ni.value = Immediate(0)
+        dut.clk_i.value = Immediate(0)
+        self.now = now
+        dut.now_i.value = now
+        dut.cfg_i.value = self._cfg()
+        self.driven["cfg_i"] = self.cfg_word
+        dut.param_valid_i.value = 0
+        dut.param_flow_i.value = 0
+        dut.param_i.value = 0
+        dut.release_valid_i.value = 0
+        dut.release_i.value = 0
+        dut.depart_ready_i.value = 1
+        dut.free_ready_i.value = 1
+        await Timer(1, unit="ns")
+        if clock:
+            cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        await ClockCycles(dut.clk_i, 4)
+        dut.rst_ni.value = 1
+        for _ in range(20000):
+            await FallingEdge(dut.clk_i)
+            if int(dut.init_done_o.value):
+                break
+        assert int(dut.init_done_o.value), "init_done_o never rose"
+
+    def _cfg(self):
+        key = (self.port_rate, self.overhead)
+        if self.driven.get("cfg") != key:
+            self.driven["cfg"] = key
+            self.cfg_word = pack(GLOBAL_CFG, port_rate=self.port_rate, port_overhead=self.overhead)
+        return self.cfg_word
+
+    # -------------------------------------------------------------------------
+    # Stimulus
+    # -------------------------------------------------------------------------
+
+    def configure(self, flow, params):
+        self.params.append((flow, params))
+        self.sources[flow] = Source(params)
+
+    def enable(self, flow):
+        self.commands.append(Command(flow, CMD_ENABLE))
+
+    def disable(self, flow):
+        self.commands.append(Command(flow, CMD_DISABLE))
+
+    def offer(self, flow, length, arrival=0):
+        self.sources[flow].offers.append(Offer(length, arrival))
+
+    def release_at(self, cycle, flow, length, seq=None):
+        """A RELEASE in a given cycle, outside the playout stand-in."""
+        source = self.sources[flow]
+        if seq is None:
+            seq = source.seq
+            source.seq += 1
+        self.script[cycle] = Release(flow, seq, self._slot(flow, seq), length, None)
+
+    def _slot(self, flow, seq):
+        return (flow * 32 + seq) % 16384
+
+    def set_port(self, port_rate=None, overhead=None):
+        if port_rate is not None:
+            self.port_rate = port_rate
+        if overhead is not None:
+            self.overhead = overhead
+
+    def _idle_until(self):
+        """Time of the next release or timer entry while nothing else is under way."""
+        model = self.model
+        if (model.edd or model.events or model.feedback or model.credits or model.departs
+                or self.params or self.commands or self.script
+                or any(inputs.release is not None for inputs in self.inputs[model.cycle:])):
+            return None
+        times = [wait.eligible for wait in model.timer_waits()]
+        for source in self.sources.values():
+            if source.enabled and source.offers and source.credit_at is not None:
+                times.append(source.offers[0].arrival)
+        return min(times) if times else None
+
+    def _advance_time(self):
+        if self.skip_idle:
+            until = self._idle_until()
+            if until is not None and until - self.now > 400:
+                self.skip = until - 200
+        if self.skip is not None and self.skip > self.now:
+            self.now = self.skip
+        else:
+            self.now += self.steps[self.step_index % len(self.steps)]
+            self.step_index += 1
+        self.skip = None
+
+    def _pick_release(self):
+        item = self.script.pop(self.cycle, None)
+        if item is not None:
+            return item
+        self.quiet += 1
+        if self.commands and self.quiet > 8:
+            command = self.commands.popleft()
+            source = self.sources[command.flow]
+            if command.cmd == CMD_ENABLE:
+                source.enabled = True
+                source.credit_at = self.cycle + 1
+            else:
+                source.enabled = False
+                source.credit_at = None
+                source.offers.clear()
+            return command
+        flows = sorted(self.sources)
+        for offset in range(len(flows)):
+            flow = flows[(self.turn + offset) % len(flows)]
+            source = self.sources[flow]
+            if (source.enabled and source.credit_at is not None and source.credit_at <= self.cycle
+                    and source.offers and source.offers[0].arrival <= self.now
+                    and self._outside_window(source)):
+                self.turn = (self.turn + offset + 1) % len(flows)
+                offer = source.offers.popleft()
+                source.credit_at = None
+                seq = source.seq
+                source.seq += 1
+                return Release(flow, seq, self._slot(flow, seq), offer.length, None)
+        return None
+
+    def _outside_window(self, source):
+        """With avoid_window, no release is tested 4 to 9 cycles after its flow's extraction.
+
+        The design defers such a release to the tenth cycle after the
+        extraction, a known issue. Tests aimed at other behavior set
+        avoid_window, so that this case fails only in its own test. A release
+        is held unless it follows the credit within a cycle or comes at least
+        8 cycles after the flow's last departure was seen.
+        """
+        if not self.avoid_window:
+            return True
+        if source.credit_seen is not None and self.cycle <= source.credit_seen + 1:
+            return True
+        return not source.scheduled and (source.departed_seen is None
+                                         or self.cycle >= source.departed_seen + 8)
+
+    def _pick_ready(self):
+        if self.hold_until is not None:
+            self.ready = int(self.cycle >= self.hold_until)
+            return
+        if self.stall_left > 0:
+            self.stall_left -= 1
+            self.ready = 0
+        else:
+            self.ready = 1
+
+    # -------------------------------------------------------------------------
+    # Cycle
+    # -------------------------------------------------------------------------
+
+    def _drive(self, name, value):
+        """Write an input only when it changes, because every access costs time."""
+        if self.driven.get(name) != value:
+            self.driven[name] = value
+            getattr(self.dut, name).value = value
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self._advance_time()
+        dut.now_i.value = self.now
+        self._drive("cfg_i", self._cfg())
+
+        param = None
+        if self.params:
+            self.quiet = 0
+            param = self.params.popleft()
+            flow, params = param
+            self._drive("param_valid_i", 1)
+            self._drive("param_flow_i", flow)
+            self._drive("param_i", pack(FLOW_PARAMS, **{f.name: getattr(params, f.name)
+                                                       for f in fields(params)}))
+        else:
+            self._drive("param_valid_i", 0)
+
+        release = self._pick_release()
+        if isinstance(release, Release):
+            release.release_time = self.now
+            self._drive("release_i", pack(RELEASE, flow=release.flow, ext_seq=release.ext_seq,
+                                          slot=release.slot, length=release.length,
+                                          release_time=self.now))
+        elif isinstance(release, Command):
+            self._drive("release_i", pack(RELEASE, is_cmd=1, cmd=release.cmd, flow=release.flow))
+        self._drive("release_valid_i", int(release is not None))
+
+        self._pick_ready()
+        self._drive("depart_ready_i", self.ready)
+        self._drive("free_ready_i", self.free_ready)
+
+        await ReadOnly()
+        seen = self._sample()
+        self.inputs.append(Inputs(self.now, release, self.ready, self.free_ready, param,
+                                  self.port_rate, self.overhead))
+        self.seen.append(seen)
+        self._react(seen)
+        self.cycle += 1
+        self._run_model()
+        if self.failure is not None and self.cycle >= self.failure[0]:
+            raise AssertionError(self.failure[1] + self._design_credits())
+
+    def _sample(self):
+        dut = self.dut
+        seen = Seen()
+        if int(dut.depart_valid_o.value):
+            depart = unpack(DEPART, int(dut.depart_o.value))
+            seen.depart = (depart["flow"], depart["ext_seq"], depart["slot"], depart["length"],
+                           depart["adt"])
+        if int(dut.credit_valid_o.value):
+            seen.credit = int(dut.credit_flow_o.value)
+        if int(dut.free_valid_o.value):
+            free = unpack(FREE, int(dut.free_o.value))
+            seen.free = (free["flow"], free["ext_seq"], free["slot"], free["word"], free["advance"])
+        if int(dut.cnt_valid_o.value):
+            seen.count = int(dut.cnt_o.value)
+        if int(dut.disable_done_valid_o.value):
+            seen.done = int(dut.disable_done_flow_o.value)
+        return seen
+
+    def _react(self, seen):
+        if seen.credit is not None and seen.credit in self.sources:
+            source = self.sources[seen.credit]
+            source.credit_seen = self.cycle
+            source.scheduled = True
+            if source.enabled:
+                source.credit_at = self.cycle + self.rng.randint(*self.playout_delay)
+        if seen.depart is not None and seen.depart[0] in self.sources:
+            source = self.sources[seen.depart[0]]
+            source.scheduled = False
+            source.departed_seen = self.cycle
+        # The egress keeps ready high until it accepts, so a shown departure
+        # is accepted in this cycle and ready may fall in the next
+        if seen.depart is not None and self.rng.random() < self.stall_rate:
+            self.stall_left = self.rng.randint(*self.stall_cycles)
+        if seen.free is not None and self.free_ready:
+            self.seen_frees.append(seen.free)
+        if seen.done is not None:
+            self.seen_done.append(seen.done)
+        self.free_ready = int(self.rng.random() < self.free_ready_rate)
+
+    # -------------------------------------------------------------------------
+    # Model and comparison
+    # -------------------------------------------------------------------------
+
+    def _timer_choice(self, cycle, now, candidates, contested):
+        """The timer latency is not fixed, so the entry the design made is taken."""
+        for wait in candidates:
+            self.timer_first.setdefault((wait.flow, wait.failed), cycle)
+        credit = self.seen[cycle + ENTRY_TO_CREDIT].credit
+        for wait in candidates:
+            if wait.flow == credit:
+                self.timer_delays.append(cycle - self.timer_first.pop((wait.flow, wait.failed)))
+                return credit
+        return None
+
+    def _run_model(self):
+        while self.model.cycle + ENTRY_TO_CREDIT < self.cycle:
+            index = self.model.cycle
+            expected = self.model.step(self.inputs[index])
+            self._compare(index, expected, self.seen[index], self.inputs[index])
+
+    def _compare(self, index, expected, seen, inputs):
+        problems = []
+        depart = None
+        if expected.depart is not None:
+            d = expected.depart
+            depart = (d.flow, d.ext_seq, d.slot, d.length, d.adt)
+        if depart != seen.depart:
+            problems.append(f"departure expected {self._depart_text(depart)}, "
+                            f"seen {self._depart_text(seen.depart)}")
+        if expected.credit != seen.credit:
+            problems.append(f"credit expected {expected.credit}, seen {seen.credit}")
+        if expected.overdue != seen.count:
+            problems.append(f"overdue count expected {expected.overdue}, seen {seen.count}")
+        if expected.free is not None and inputs.free_ready:
+            f = expected.free
+            self.model_frees.append((f.flow, f.ext_seq, f.slot, f.word, f.advance))
+        if expected.disable_done is not None:
+            self.model_done.append(expected.disable_done)
+        common = min(len(self.model_frees), len(self.seen_frees))
+        if self.model_frees[:common] != self.seen_frees[:common]:
+            problems.append(f"FREEs expected {self.model_frees}, seen {self.seen_frees}")
+        common = min(len(self.model_done), len(self.seen_done))
+        if self.model_done[:common] != self.seen_done[:common]:
+            problems.append(f"disable completions expected {self.model_done}, "
+                            f"seen {self.seen_done}")
+        if problems and self.failure is None:
+            # Report a few cycles later, so the message shows what the design did next
+            self.failure = (self.cycle + 150, f"cycle {index} (now {inputs.now}): "
+                            + "; ".join(problems) + self._context(expected, seen))
+        if expected.depart is not None:
+            self._check_departure(expected.depart)
+
+    def _design_credits(self):
+        start = self.failure_cycle - 4
+        credits = [(cycle, self.seen[cycle].credit) for cycle in range(start, len(self.seen))
+                   if self.seen[cycle].credit is not None]
+        departs = [(cycle, f"{self.seen[cycle].depart[0]}/{self.seen[cycle].depart[1]} "
+                           f"ADT {self.seen[cycle].depart[4]}")
+                   for cycle in range(start, len(self.seen)) if self.seen[cycle].depart]
+        return (f"\n  design credits (cycle, flow) from cycle {start}: {credits}"
+                f"\n  design departures (cycle, flow/seq) from cycle {start}: {departs}"
+                + self.timeline(self.failure_cycle - 24, self.failure_cycle + 4))
+
+    def timeline(self, start, end):
+        """Releases, model entries and extractions, design credits and departures by cycle."""
+        lines = ["\n  cycle  release       model entry    model extract  "
+                 "design credit  design depart"]
+        extracts = {d.extract_cycle: d.flow for d in self.model.departures}
+        for cycle in range(max(start, 0), min(end, len(self.seen))):
+            release = self.inputs[cycle].release
+            text = "-"
+            if isinstance(release, Release):
+                text = f"{release.flow}/{release.ext_seq}"
+            elif isinstance(release, Command):
+                text = f"cmd {release.cmd} {release.flow}"
+            use = self.model.stage.get(cycle)
+            entry = f"{use[1]} {use[0]}" if use else "-"
+            seen = self.seen[cycle]
+            depart = f"{seen.depart[0]}/{seen.depart[1]}" if seen.depart else "-"
+            lines.append(f"\n  {cycle:<6} {text:<13} {entry:<14} {extracts.get(cycle, '-')!s:<14} "
+                         f"{seen.credit if seen.credit is not None else '-'!s:<14} {depart}")
+        return "".join(lines)
+
+    def _depart_text(self, depart):
+        if depart is None:
+            return "none"
+        flow, seq, slot, length, adt = depart
+        return f"flow {flow} seq {seq} ADT {adt}"
+
+    def _context(self, expected, seen):
+        flows = {expected.credit, seen.credit}
+        if expected.depart is not None:
+            flows.add(expected.depart.flow)
+        if seen.depart is not None:
+            flows.add(seen.depart[0])
+        lines = []
+        test = self.model.cycle - 1 - ENTRY_TO_CREDIT
+        self.failure_cycle = test
+        use = self.model.stage.get(test)
+        lines.append(f"\n  model entry cycle {test}: "
+                     + (f"{use[0]} of flow {use[1]}" if use else "free"))
+        for flow in sorted(f for f in flows if f is not None):
+            entries = [e for e in self.model.entries if e.flow == flow][-2:]
+            departs = [d for d in self.model.departures if d.flow == flow][-2:]
+            lines.append(f"\n  flow {flow}: model entries "
+                         + ", ".join(f"seq {e.packet.ext_seq} cycle {e.cycle} by {e.path} "
+                                     f"ET {e.eligible} due {e.due}" for e in entries)
+                         + "; extractions "
+                         + ", ".join(f"seq {d.ext_seq} cycle {d.extract_cycle}" for d in departs))
+            state = self.model.flows[flow]
+            if state.buffered is not None:
+                lines.append(f"; seq {state.buffered.ext_seq} released at "
+                             f"{state.buffered.release_time} waits for the {state.waiting}, "
+                             f"max{{release, G}} = {self.model._eligible_time(state)}")
+            queued = [event for _, event in self.model.events if event.flow == flow]
+            if queued:
+                lines.append(f"; queued events {queued}")
+        return "".join(lines)
+
+    def _check_departure(self, departure):
+        params = self.sources[departure.flow].params
+        frame = self.model.frame_length(departure.flow, departure.length)
+        peak, sustained = self.checkers.setdefault(
+            departure.flow, (GcraChecker(params.rate_x, 0), GcraChecker(params.rate_t, params.tau)))
+        peak.check(departure.adt, frame)
+        sustained.check(departure.adt, frame)
+        assert not peak.violations and not sustained.violations, \
+            f"flow {departure.flow} breaks GCRA at {departure.adt}"
+        assert departure.adt - departure.entry.eligible >= LAMBDA_NS
+        self.departures.append(departure)
+
+    # -------------------------------------------------------------------------
+    # Running
+    # -------------------------------------------------------------------------
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    def busy(self):
+        if self.params or self.commands or self.script:
+            return True
+        if any(source.offers for source in self.sources.values() if source.enabled):
+            return True
+        if any(inputs.release is not None for inputs in self.inputs[self.model.cycle:]):
+            return True
+        return not self.model.idle()
+
+    async def drain(self, limit=400000):
+        for _ in range(limit):
+            await self.step()
+            if not self.busy():
+                break
+        else:
+            raise AssertionError(f"traffic not drained within {limit} cycles")
+        await self.run(40)
+        assert self.model_frees == self.seen_frees, (self.model_frees, self.seen_frees)
+        assert self.model_done == self.seen_done, (self.model_done, self.seen_done)
+
+    def flow_departures(self, flow):
+        return [d for d in self.departures if d.flow == flow]
+
+
+def report(dut, text):
+    dut._log.info(text)
+
+
+async def started(dut, **options):
+    env = CycleEnv(dut, **options)
+    await env.start()
+    return env
+
+
+async def setup_flows(env, flows):
+    for flow, params in flows.items():
+        env.configure(flow, params)
+        env.enable(flow)
+    await env.run(12 + len(flows))
+
+
+# =============================================================================
+# Entry, due dates and order
+# =============================================================================
+
+
+@cocotb.test()
+async def first_packets_and_delta(dut):
+    """First packets and packets after an idle gap get due = ET + delta."""
+    env = await started(dut, seed=31)
+    flows = {
+        0: shaping(10 * 1000, 1000, 100000, peak=Fraction(1, 5)),
+        1: shaping(10 * 1000, 1000, 500, peak=Fraction(1, 5)),
+        2: shaping(10 * 1000, 1000, 5000, peak=Fraction(6, 5)),
+        3: shaping(Fraction(7, 5) * 200, 200, 3000, peak=Fraction(1, 4), class_two=1, vlan_en=1),
+    }
+    await setup_flows(env, flows)
+    for flow in flows:
+        env.offer(flow, 1000)
+    await env.drain()
+    env.skip = env.now + 50000
+    for flow in flows:
+        env.offer(flow, 600)
+    await env.drain()
+    for flow, params in flows.items():
+        for departure in env.flow_departures(flow):
+            entry = departure.entry
+            assert entry.idd == datasheet_delta(params), (flow, entry.idd)
+    assert [datasheet_delta(params) for params in flows.values()][:3] == [8001, 500, 0]
+
+
+@cocotb.test()
+async def equal_due_dates(dut):
+    """Equal due dates leave in entry order, whatever the flow numbers."""
+    env = await started(dut, seed=32, steps=[2])
+    order = [9, 4, 7, 1]
+    flows = {flow: shaping(100 * 1000, 1000, 400 - 2 * index)
+             for index, flow in enumerate(order)}
+    await setup_flows(env, flows)
+    base = env.cycle + 5
+    env.hold_until = base + 40
+    for index, flow in enumerate(order):
+        env.release_at(base + index, flow, 986)
+    await env.drain()
+    dues = [env.flow_departures(flow)[0].entry.due for flow in order]
+    report(dut, f"due dates {dues}, departure order {[d.flow for d in env.departures]}")
+    assert len(set(dues)) == 1, dues
+    assert [d.flow for d in env.departures] == order
+
+
+@cocotb.test()
+async def delta_case_tie_break(dut):
+    """An idle flow's packet with due = ET + delta against due dates 1 ns apart."""
+    env = await started(dut, seed=33, steps=[2])
+    idle = shaping(2000, 500, 300)
+    flows = {20: idle}
+    for offset, flow in zip((-1, 0, 1), (21, 22, 23)):
+        # Released one cycle after flow 20, so ET is 2 ns later
+        flows[flow] = shaping(100 * 1000, 500, datasheet_delta(idle) - 2 + offset)
+    await setup_flows(env, flows)
+    env.release_at(env.cycle + 2, 20, 486)
+    await env.drain()
+    for offset, flow in zip((-1, 0, 1), (21, 22, 23)):
+        # Idle long enough that TDT lies before the next eligible time
+        env.skip = env.now + 20000
+        env.hold_until = env.cycle + 60
+        base = env.cycle + 4
+        env.release_at(base, 20, 486)
+        env.release_at(base + 1, flow, 486)
+        await env.drain()
+        first, second = env.departures[-2:]
+        entry = env.flow_departures(20)[-1].entry
+        other = env.flow_departures(flow)[-1].entry
+        assert entry.idd == datasheet_delta(idle) and entry.path == "release", entry
+        assert other.due - entry.due == offset, (other.due, entry.due)
+        expected = [flow, 20] if offset < 0 else [20, flow]
+        assert [first.flow, second.flow] == expected, (offset, first.flow, second.flow)
+
+
+@cocotb.test()
+async def class_one_first(dut):
+    """Class I leaves before class II even with a later due date."""
+    env = await started(dut, seed=34)
+    flows = {
+        2: shaping(100 * 1000, 1000, 50, class_two=1),
+        3: shaping(100 * 1000, 1000, 5000),
+        4: shaping(100 * 1000, 1000, 60, class_two=1),
+    }
+    await setup_flows(env, flows)
+    base = env.cycle + 4
+    env.hold_until = base + 40
+    for index, flow in enumerate(flows):
+        env.release_at(base + index, flow, 986)
+    await env.drain()
+    dues = {d.flow: d.entry.due for d in env.departures}
+    assert dues[2] < dues[3] and dues[4] < dues[3]
+    assert [d.flow for d in env.departures] == [3, 2, 4]
+
+
+# =============================================================================
+# Departure feedback
+# =============================================================================
+
+
+@cocotb.test()
+async def release_after_departure(dut):
+    """The next packet released at every offset around its predecessor's extraction."""
+    env = await started(dut, seed=35, port_rate=rate(Fraction(1, 64)), steps=[2])
+    flows = {flow: shaping(Fraction(1, 2) * 100, 100, 100000, peak=Fraction(1, 2))
+             for flow in range(40, 64)}
+    await setup_flows(env, flows)
+    for index, flow in enumerate(flows):
+        # The first packet leaves in the cycle ready rises, c = start + 40
+        start = env.cycle + 2
+        extract = start + 40
+        env.hold_until = extract
+        env.release_at(start, flow, 86)
+        env.release_at(extract - 16 + index, flow, 86)
+        await env.drain()
+        first, second = env.flow_departures(flow)
+        report(dut, f"second release at c{extract - 16 + index - first.extract_cycle:+d}: "
+                    f"entry at c{second.entry.cycle - first.extract_cycle:+d} "
+                    f"by {second.entry.path}, extraction at "
+                    f"c{second.extract_cycle - first.extract_cycle:+d}")
+
+
+@cocotb.test()
+async def backlogged_flow_spacing(dut):
+    """A backlogged flow whose packets are eligible at once: one per 15 cycles."""
+    env = await started(dut, seed=36, port_rate=rate(Fraction(1, 64)), overhead=0)
+    flows = {5: shaping(Fraction(1, 5), 100, 100000, peak=Fraction(1, 2))}
+    await setup_flows(env, flows)
+    for _ in range(60):
+        env.offer(5, 86)
+    env.playout_delay = (1, 1)
+    await env.drain()
+    spacing = [b.extract_cycle - a.extract_cycle
+               for a, b in zip(env.departures[4:], env.departures[5:])]
+    report(dut, f"extraction spacing of one flow: {sorted(set(spacing))} cycles")
+    assert set(spacing) == {15}
+
+
+# =============================================================================
+# Traffic
+# =============================================================================
+
+
+def entry_paths(env):
+    paths = {}
+    for entry in env.model.entries:
+        paths[entry.path] = paths.get(entry.path, 0) + 1
+    return paths
+
+
+def random_params(rng, class_two=None):
+    frame = rng.randrange(100, 1500)
+    period = Fraction(rng.randrange(40, 3000))
+    tau = rng.choice([0, 5, 40, 300, 2000, 20000])
+    klass = rng.randrange(2) if class_two is None else class_two
+    return shaping(period, frame, tau, peak=Fraction(rng.randrange(10, 100), 100),
+                   class_two=klass, vlan_en=rng.randrange(2))
+
+
+async def random_run(dut, seed, flows=24, packets=30, stall_rate=0.2, free_rate=0.7, now=1000):
+    env = CycleEnv(dut, seed=seed)
+    env.avoid_window = True
+    env.skip_idle = True
+    env.stall_rate = stall_rate
+    env.free_ready_rate = free_rate
+    await env.start(now=now)
+    rng = env.rng
+    chosen = rng.sample(range(512), flows)
+    await setup_flows(env, {flow: random_params(rng) for flow in chosen})
+    for _ in range(packets):
+        for flow in chosen:
+            env.offer(flow, rng.randrange(40, 2049), arrival=env.now + rng.randrange(0, 40000))
+    await env.drain()
+    assert len(env.departures) == flows * packets
+    paths = entry_paths(env)
+    overdue = sum(d.overdue for d in env.departures)
+    delays = env.timer_delays
+    report(dut, f"seed {seed}: {len(env.departures)} departures, entries by path {paths}, "
+                f"{overdue} overdue, timer entries up to {max(delays)} cycles (mean "
+                f"{sum(delays) / len(delays):.1f}) after the first cycle they could enter")
+    return env
+
+
+@cocotb.test()
+async def random_traffic_1(dut):
+    """Random flows, lengths and arrivals with egress and FREE backpressure."""
+    await random_run(dut, 41)
+
+
+@cocotb.test()
+async def random_traffic_2(dut):
+    """Random traffic across the 48-bit wrap of the time keys."""
+    await random_run(dut, 42, now=(1 << 48) - 300_000)
+
+
+@cocotb.test()
+async def random_traffic_3(dut):
+    """Random traffic of many flows without egress stalls."""
+    await random_run(dut, 43, flows=64, packets=10, stall_rate=0.0, free_rate=1.0)
+
+
+@cocotb.test()
+async def backlogged_with_stalls(dut):
+    """Every flow always has a packet waiting while the egress stalls."""
+    env = await started(dut, seed=44, port_rate=rate(Fraction(1, 16)), overhead=20)
+    env.avoid_window = True
+    env.stall_rate = 0.3
+    rng = env.rng
+    flows = {flow: random_params(rng) for flow in range(0, 512, 37)}
+    await setup_flows(env, flows)
+    for flow in flows:
+        for _ in range(30):
+            env.offer(flow, rng.randrange(40, 300))
+    await env.drain()
+    assert len(env.departures) == 30 * len(flows)
+    report(dut, f"{len(env.departures)} departures, entries by path {entry_paths(env)}")
+
+
+@cocotb.test()
+async def disable_under_traffic(dut):
+    """Flows disabled in mid-traffic while the merge holds FREEs back."""
+    env = await started(dut, seed=45)
+    env.avoid_window = True
+    env.free_ready_rate = 0.3
+    env.stall_rate = 0.1
+    rng = env.rng
+    chosen = rng.sample(range(512), 12)
+    flows = {flow: random_params(rng) for flow in chosen}
+    for flow in chosen[:6]:
+        flows[flow] = shaping(rng.randrange(2000, 6000), 1000, rng.choice([0, 500]))
+    await setup_flows(env, flows)
+    for flow in chosen:
+        # The flows to be disabled are backlogged, so DISABLE finds a packet waiting for G
+        spread = 0 if flow in chosen[:6] else 20000
+        for _ in range(30):
+            env.offer(flow, rng.randrange(40, 1500), arrival=env.now + rng.randrange(0, spread + 1))
+    for flow in chosen[:6]:
+        await env.run(rng.randrange(200, 1500))
+        env.disable(flow)
+    await env.drain()
+    assert sorted(env.seen_done) == sorted(chosen[:6])
+    assert len(env.seen_frees) >= 3
+    report(dut, f"{len(env.seen_frees)} buffered packets freed by disables")
+
+
+# =============================================================================
+# Port pacer
+# =============================================================================
+
+
+@cocotb.test()
+async def saturated_port(dut):
+    """Backlogged 128-byte frames fill the port at its full rate."""
+    env = await started(dut, seed=46, port_rate=rate(Fraction(8, 100)), overhead=24)
+    env.avoid_window = True
+    env.playout_delay = (1, 1)
+    flows = {flow: shaping(Fraction(5, 2), 124, 100000) for flow in range(16)}
+    await setup_flows(env, flows)
+    env.hold_until = env.cycle + 80
+    for flow in flows:
+        for _ in range(40):
+            env.offer(flow, 110)
+    await env.drain()
+    busy = env.departures[40:-40]
+    span = busy[-1].adt - busy[0].adt
+    used = sum(Fraction(env.port_rate * (124 + 24), ONE) for _ in busy[:-1])
+    gaps = [b.adt - a.adt for a, b in zip(busy, busy[1:])]
+    frame_time = float(Fraction(env.port_rate * 148, ONE))
+    report(dut, f"port busy {float(used / span) * 100:.3f} % between departures, gaps "
+                f"{min(gaps)} to {max(gaps)} ns for {frame_time:.2f} ns per frame, entries by "
+                f"path {entry_paths(env)}")
+    assert used / span >= Fraction(99, 100)
+
+
+@cocotb.test()
+async def port_rate_change(dut):
+    """A PORT_RATE and PORT_OVERHEAD change applies from the next departure."""
+    env = await started(dut, seed=49, port_rate=rate(1), overhead=24, steps=[2])
+    flows = {flow: shaping(20000, 500, 100000) for flow in (1, 2, 3)}
+    await setup_flows(env, flows)
+    start = env.cycle + 2
+    env.hold_until = start + 60
+    for index, flow in enumerate(flows):
+        env.release_at(start + index, flow, 486)
+    # Every packet is in the scheduler when the port changes, 30 cycles before
+    # the first extraction
+    await env.run(30)
+    env.set_port(port_rate=rate(Fraction(1, 2)), overhead=40)
+    await env.drain()
+    gaps = [b.adt - a.adt for a, b in zip(env.departures, env.departures[1:])]
+    report(dut, f"departure gaps {gaps} ns")
+
+
+# =============================================================================
+# Regulator timer and long-run rate
+# =============================================================================
+
+
+async def lone_flow(env, flow, params, frame, count, skip=True):
+    """count backlogged packets of one flow; time jumps to shortly before each G."""
+    env.configure(flow, params)
+    env.enable(flow)
+    for _ in range(count):
+        env.offer(flow, datagram(frame, params))
+    while env.busy():
+        await env.step()
+        waits = [w for w in env.model.timer_waits() if w.flow == flow]
+        if skip and waits and waits[0].eligible - env.now > 400:
+            env.skip = waits[0].eligible - 200
+    await env.run(40)
+    return env.flow_departures(flow)
+
+
+@cocotb.test()
+async def timer_granularity(dut):
+    """A lone flow that waits for G departs less than 33 ns after G + lambda."""
+    worst = 0
+    for pattern in ("realistic", "random"):
+        env = CycleEnv(dut, seed=47, port_rate=rate(Fraction(1, 64)), overhead=0)
+        env.avoid_window = True
+        if pattern == "random":
+            rng = random.Random(7)
+            env.steps = [rng.choice([2, 2, 2, 3]) for _ in range(997)]
+        await env.start(clock=pattern == "realistic")
+        flow = 40
+        for period in range(31, 160, 3):
+            params = shaping(Fraction(period) + Fraction(1, 7), 500, 60, peak=Fraction(1, 4))
+            departures = await lone_flow(env, flow, params, 500, 12, skip=False)
+            for departure in departures[1:]:
+                entry = departure.entry
+                if entry.path == "timer":
+                    late = departure.adt - entry.earliest - LAMBDA_NS
+                    worst = max(worst, late)
+                    assert late < GRANULARITY_NS, (flow, entry.earliest, departure.adt)
+            env.disable(flow)
+            await env.run(40)
+            flow += 1
+    report(dut, f"packets that waited for G leave at most {worst} ns after G + lambda")
+
+
+RATES = [1_000_000, 10_000_000, 100_000_000, 1_000_000_000, 10_000_000_000, 100_000_000_000]
+
+
+@cocotb.test()
+async def long_run_rate(dut):
+    """A lone backlogged flow holds the configured rate at 1 Mb/s to 100 Gb/s."""
+    env = await started(dut, seed=48, port_rate=rate(Fraction(1, 32)), overhead=24)
+    tau = 34
+    frame = 1500
+    for index, bits in enumerate(RATES):
+        flow = 100 + index
+        count = {1_000_000: 600}.get(bits, 400)
+        params = FlowParams(rate_x=rate_for_bps(bits * 4), rate_t=rate_for_bps(bits), tau=tau,
+                            nominal_len=frame)
+        departures = await lone_flow(env, flow, params, frame, count)
+        settled = departures[2:]
+        span = settled[-1].adt - settled[0].adt
+        owed = Fraction((len(settled) - 1) * frame * params.rate_t, ONE)
+        measured = owed / span - 1
+        requested = Fraction(8_000_000_000, bits)
+        quantization = requested / Fraction(params.rate_t, ONE) - 1
+        resolution = Fraction(tau + GRANULARITY_NS) / owed
+        resets = sum(d.tdt_reset for d in departures[1:])
+        report(dut, f"{bits / 1e6:>9.0f} Mb/s: {len(departures)} departures over "
+                    f"{span / 1e9:.6f} s, rate against RATE_T {float(measured) * 1e6:+.6f} ppm "
+                    f"(resolved to {float(resolution) * 1e6:.6f} ppm), RATE_T against the "
+                    f"request {float(quantization) * 1e6:+.6f} ppm, TDT resets {resets}")
+        assert resets == 0
+        assert abs(quantization) < Fraction(1, 10**8)
+        assert abs(measured) <= resolution
+        if resolution < Fraction(1, 10**8):
+            assert abs(measured + quantization) < Fraction(1, 10**8)
+        env.disable(flow)
+        await env.run(40)
