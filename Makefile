@@ -9,7 +9,9 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test synth model clean
+.DEFAULT_GOAL := all
+
+.PHONY: all lint lint-verilator lint-slang elab test mutants synth model clean
 
 all: lint elab test
 
@@ -47,6 +49,13 @@ test:
 
 test/%:
 	$(PYTHON) -m pytest -q dv/$*
+
+# The line-rate measurement runs with the top-level suite
+test/tb/top: export SPS_LONG = 1
+
+# One-line faults of the table in dv/mutants, each against its unit's tests
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS)
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -15,7 +15,8 @@ from traffic import make_flow, wire_cycles
 
 BUILD = Path(os.environ.get("SPS_BUILD", "."))
 
-FRAME_BYTES = 128
+# 124 bytes on the stream, 128 with the FCS that the MAC strips
+FRAME_BYTES = 124
 WEIGHTS = [8, 6, 4, 3, 2, 2, 1, 1]
 TRAFFIC_NS = 24_000
 LATENCY_NS = 500
@@ -38,7 +39,7 @@ def weighted_order(weights, count):
 
 @cocotb.test()
 async def line_rate_128_byte_frames(dut):
-    """Both legs at line rate over eight unequal flows, slow DRAM and an awready stall."""
+    """128-byte frames on both legs at line rate, eight unequal flows, slow DRAM, an awready stall."""
     interval = wire_cycles(FRAME_BYTES)
     packet_rate = 1e3 / (interval * PERIOD_PS / 1000)
     total = sum(WEIGHTS)
