@@ -45,3 +45,14 @@ mkdir -p $(SYNTH_DIR)
 $(GATESYN) tools/synth.tcl $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 $(PYTHON) syn/report.py $(SYNTH_DIR) --top $(SYNTH_TOP)
 endef
+
+# -----------------------------------------------------------------------------
+# Top-level register tests on Poppy, outside CI
+# -----------------------------------------------------------------------------
+
+POPPY_COCOTB = tools/poppy_cocotb.sh
+
+.PHONY: test-poppy
+test-poppy:
+	$(POPPY_COCOTB) $(CURDIR)/$(BUILD)/poppy sps_top test_registers \
+	  $(CURDIR)/dv/tb/top:$(CURDIR)/dv/model -F $(CURDIR)/$(RTL_F)
