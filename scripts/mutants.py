@@ -38,6 +38,12 @@ UNITS = {
     "regs": "dv/tb/regs",
 }
 
+# Files with a testbench of their own besides their unit's
+TESTS = {
+    "sps_time_map.sv": "dv/tb/time_map dv/tb/playout",
+    "sps_pqueue.sv": "dv/tb/shaper dv/tb/playout",
+}
+
 # -----------------------------------------------------------------------------
 # Fault operators, tried in this order on a drawn line
 # -----------------------------------------------------------------------------
@@ -157,7 +163,7 @@ def draw(args):
                     "kind": line_kind,
                     "old": old.strip(),
                     "new": fault_of(old).strip(),
-                    "test": UNITS[unit_name],
+                    "test": TESTS.get(Path(path).name, UNITS[unit_name]),
                 })
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
@@ -200,7 +206,7 @@ def run_one(row, timeout):
         return "no build"
     try:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", row["test"]],
+            [sys.executable, "-m", "pytest", "-q", "-x", *row["test"].split()],
             cwd=copy, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"

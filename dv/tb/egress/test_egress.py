@@ -271,12 +271,14 @@ class Tb:
     # Packets
     # -------------------------------------------------------------------------
 
-    def make_packet(self, flow, length, zero_checksum=False, error_beat=None):
+    def make_packet(self, flow, length, zero_checksum=False, error_beat=None, ip_id=None):
         rng = self.rng
         params = self.flows[flow]
         ip = IP(src=ip_text(rng.getrandbits(32)), dst=ip_text(rng.getrandbits(32)),
                 tos=rng.getrandbits(8), ttl=rng.randrange(1, 256), id=rng.getrandbits(16),
                 flags="DF")
+        if ip_id is not None:
+            ip.id = ip_id(params, ip.tos, length, ip.ttl)
         udp = UDP(sport=rng.getrandbits(16), dport=rng.getrandbits(16))
         if zero_checksum:
             udp.chksum = 0
@@ -551,6 +553,39 @@ async def test_rewrite_random(dut):
                                 zero_checksum=tb.rng.random() < 0.1)
         tb.depart(packet, gap=tb.rng.choice([0, 0, 1, 5, 30]))
         packets.append(packet)
+    await tb.run_and_check(packets)
+
+
+def header_sum(params, tos, length, ip_id, ttl):
+    """Sum of the rewritten IPv4 header words, checksum excluded."""
+    words = [0x4500 | (params["dscp"] << 2) | (tos & 3), length, ip_id, 0x4000,
+             (ttl << 8) | 17, params["src_ip"] >> 16, params["src_ip"] & 0xFFFF,
+             params["dst_ip"] >> 16, params["dst_ip"] & 0xFFFF]
+    return sum(words)
+
+
+def carrying_id(params, tos, length, ttl):
+    """An IP ID whose header sum carries again when its carry is folded."""
+    base = header_sum(params, tos, length, 0, ttl)
+    for ip_id in range(0x10000):
+        total = base + ip_id
+        if (total & 0xFFFF) + (total >> 16) > 0xFFFF:
+            return ip_id
+    raise AssertionError("no IP ID makes the fold carry")
+
+
+@cocotb.test()
+async def test_checksum_carries(dut):
+    """IPv4 header sums whose end-around carry itself carries"""
+    tb = Tb(dut, seed=13)
+    await tb.reset()
+    flows = await tb.setup_flows(2)
+    packets = []
+    for flow in flows:
+        for length in (40, 110, 1500):
+            packet = tb.make_packet(flow, length, ip_id=carrying_id)
+            tb.depart(packet)
+            packets.append(packet)
     await tb.run_and_check(packets)
 
 
