@@ -6,6 +6,7 @@ import os
 import sys
 from pathlib import Path
 
+from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 TB_DIR = Path(__file__).resolve().parent
@@ -36,7 +37,7 @@ def test_merge():
                     "-O2", "--x-assign", "unique", "--x-initial", "unique"],
         timescale=("1ns", "1ps"),
     )
-    runner.test(
+    results = runner.test(
         hdl_toplevel="sps_merge",
         test_module="test_merge",
         build_dir=BUILD_DIR,
@@ -45,9 +46,9 @@ def test_merge():
         plusargs=["+verilator+rand+reset+2"],
         seed=1,
     )
-    results = BUILD_DIR / "results.xml"
-    text = results.read_text()
-    assert "<failure" not in text and "<error" not in text, f"failures in {results}"
+    total, failed = get_results(Path(results))
+    assert total > 0, "no test ran"
+    assert failed == 0, f"{failed} of {total} merge tests failed"
 
 
 if __name__ == "__main__":
