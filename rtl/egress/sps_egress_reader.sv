@@ -347,7 +347,8 @@ module sps_egress_reader
     if (r_accept) begin
       r_data_q  <= m_axi_rdata_i;
       r_last_q  <= m_axi_rlast_i;
-      r_error_q <= (m_axi_rresp_i != 2'b00);
+      // SLVERR and DECERR have bit 1 set, OKAY and EXOKAY succeed
+      r_error_q <= m_axi_rresp_i[1];
     end
   end
 

@@ -69,7 +69,6 @@ module sps_buffer_writer
   localparam logic [2:0]  AXI_SIZE_64  = 3'd6;
   localparam logic [1:0]  AXI_INCR     = 2'b01;
   localparam logic [3:0]  AXI_CACHE    = 4'b0011;
-  localparam logic [1:0]  AXI_OKAY     = 2'b00;
   // verilog_format: on
 
   // WRITTEN fields held from the decision to its response
@@ -443,7 +442,8 @@ module sps_buffer_writer
     written_d.arrival   = track_head.arrival;
     written_d.start     = track_head.start;
     written_d.resync    = track_head.resync;
-    written_d.error     = !track_head.is_cmd && (m_axi_bresp_i != AXI_OKAY);
+    // SLVERR and DECERR have bit 1 set, OKAY and EXOKAY succeed
+    written_d.error     = !track_head.is_cmd && m_axi_bresp_i[1];
   end
 
   sps_fifo #(
@@ -465,7 +465,7 @@ module sps_buffer_writer
     if (!rst_ni) begin
       write_error_q <= 1'b0;
     end else begin
-      write_error_q <= b_fire && (m_axi_bresp_i != AXI_OKAY);
+      write_error_q <= b_fire && m_axi_bresp_i[1];
     end
   end
 
