@@ -11,7 +11,7 @@ include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants synth model clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants synth formal model clean
 
 all: lint elab test
 
@@ -45,7 +45,7 @@ TEST_SUITES := model tests tb/ingress tb/merge tb/playout tb/time_map \
                tb/shaper tb/egress tb/regs tb/top
 
 test:
-	$(MAKE) --no-print-directory -j$(TEST_JOBS) -O $(addprefix test/,$(TEST_SUITES))
+	$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O $(addprefix test/,$(TEST_SUITES))
 
 test/%:
 	$(PYTHON) -m pytest -q dv/$*
@@ -67,6 +67,13 @@ mutants:
 
 synth:
 	$(SYNTH_RECIPE)
+
+# -----------------------------------------------------------------------------
+# Formal proofs, outside CI
+# -----------------------------------------------------------------------------
+
+formal:
+	$(MAKE) -C formal -k -j8
 
 # -----------------------------------------------------------------------------
 # Protocol models
