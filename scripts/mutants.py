@@ -178,7 +178,11 @@ def apply(row, copy):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # A line that moved is followed when its text is unique in the file
+        moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            return False
+        index = moved[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

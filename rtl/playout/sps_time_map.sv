@@ -296,7 +296,9 @@ module sps_time_map
 
   // A packet of the flow accepted in the previous cycle has not yet closed
   // its loop, so the next one of the same flow waits a cycle.
-  assign hold = ev_q[1].valid && (ev_q[1].map || ev_q[1].clear)
+  // Gated by the input valid, so the payload of an idle input never
+  // reaches the ready
+  assign hold = in_valid_i && ev_q[1].valid && (ev_q[1].map || ev_q[1].clear)
              && (in_map_i || in_clear_i) && (ev_q[1].flow == in_flow_i);
 
   assign room = (32'(out_count) + 32'(flight_q)) < DEPTH;
