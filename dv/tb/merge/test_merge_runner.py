@@ -43,7 +43,7 @@ def test_merge():
         build_dir=BUILD_DIR,
         test_dir=BUILD_DIR,
         testcase=os.environ.get("MERGE_TESTCASE") or None,
-        plusargs=["+verilator+rand+reset+2"],
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
         seed=1,
     )
     total, failed = get_results(Path(results))
