@@ -276,9 +276,11 @@ reading      free         Last read beat, FREE                             egres
 Because the FREE of a slot follows the last DRAM access to it, a new write
 to the slot is issued only after the previous read has returned, and no
 address hazard check is needed. The window [B, B + N) of the merge is exact
-for the same reason. B advances only on FREEs of packets that were read or
-discarded below the play pointer, so it does not pass a packet that is still
-due.
+for the same reason. B advances only on the egress FREEs of packets that were
+read, so it does not pass a packet that is still due or still waits in the
+shaper. The playout passes a sequence number only by releasing it or by
+skipping it for a later present packet, and the egress FREE of that packet
+moves B past the skipped number.
 
 7 Memories
 ==========

@@ -177,8 +177,7 @@ specified in the interface specification.
        due, so the lagging leg's copies of them are dropped as late.
      - Medium
      - An errored write discarded at or above the play pointer sends its
-       FREE without advancing B. Only FREEs from the egress and discards
-       below the play pointer advance B.
+       FREE without advancing B. Only egress FREEs advance B (see T3).
      - Merge testbench: free_without_advance_case6. Playout testbench: errored write freed without advance
    * - T1
      - 128-byte frames on both legs at 82.2 Mpps over eight flows of unequal

@@ -784,12 +784,17 @@ resync included) is checked against HL of its leg:
 A FREE event returns one slot, or under a mask up to 64 slots of one 64-slot
 word, to the flow. It carries an advance flag. A FREE with advance set makes
 B = max(B, ext + 1), a serial maximum, and no other event changes B after
-START. The egress sends a FREE with advance set for each packet it has read,
-and the playout for each packet it discards below its play pointer or for a
-disabled flow. The FREEs of errored writes at or above the play pointer, of
-flushes and of shaper discards carry advance clear, so B does not pass a packet
-that is still due. The merge takes a FREE in every cycle in which it takes no
-packet or command.
+START. Only the egress sets the advance flag, on the FREE of each packet it
+has read, a packet with a read error included. The FREEs of the playout
+(discards and flushes) and of the shaper (discards on disable) carry advance
+clear.
+
+A discard below the play pointer P needs no advance. P passes a number only
+by releasing it or by skipping it for a later packet that it releases, and
+the egress FREE of that later packet moves B past the number. B therefore
+never passes a packet that is still due, including a released packet that
+waits in the shaper. The merge takes a FREE in every cycle in which it takes
+no packet or command.
 
 10 Slot manager and packet memory
 =================================
@@ -867,12 +872,12 @@ Write                       Outcome                                      Counter
 ENABLE command              P none, anchor and timer cleared, the        none
                             playout holds the flow's two credits
 DISABLE command             The present slots of the ring are returned    FC_FLUSHED
-                            by word FREEs (advance clear), the timer is
-                            cleared and the flow disabled at the playout
-Of a flow disabled there    Discarded, FREE with advance set             FC_DISCARDED
+                            by word FREEs, the timer is cleared and the
+                            flow disabled at the playout
+Of a flow disabled there    Discarded, FREE                              FC_DISCARDED
 Flagged START               P = ext, then the rows below apply           none
-ext below P                 Discarded, FREE with advance set             FC_DISCARDED
-Error flag set              Discarded, FREE with advance clear           FC_DISCARDED
+ext below P                 Discarded, FREE                              FC_DISCARDED
+Error flag set              Discarded, FREE                              FC_DISCARDED
 Otherwise                   Stored with the slot present and its         none
                             deadline and length kept, the flow is
                             evaluated
@@ -1276,18 +1281,15 @@ properties below:
 - For STALE_WINDOW after a resync that kept the SSRC, a packet of the new
   stream that maps under the previous offset to within N below the resync
   point is dropped as stale.
-- A slot stays claimed until the FREE of its packet reaches the merge. When
-  the window base has moved past such a packet (its write completed after P
-  had passed it, and its discard is still on the way), a packet 2N or N
-  above it that maps to the same slot is dropped as a duplicate or an
-  overrun. The protocol model of the slot lifecycle (make model) reaches
-  this case, and it needs a discard that is still on the way while the
-  flow advances by N packets.
+- A slot stays claimed until the FREE of its packet reaches the merge. A
+  packet whose write completes after P has passed it is discarded, and its
+  slot returns only then. When the later packet for which P skipped it has
+  already been read, B has moved past it, and a packet N or 2N above it that
+  maps to the same slot is dropped as an overrun or a duplicate. This needs
+  a write that is still on the way while the flow advances by N packets and
+  the later packet is read. The protocol model of the slot lifecycle (make
+  model) reaches this case.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
-- B can pass a released packet that still waits in the shaper, when later
-  packets have left and a skipped one was discarded. Until that packet
-  departs, a packet N above it that maps to its slot is dropped as an
-  overrun.
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
   then map above H, so packets that the other leg had already delivered are

@@ -9,9 +9,11 @@
 -- reaches. Resync, sequence extension and time are left out: a deadline
 -- passes whenever the playout chooses to release.
 
+-- A ring of three is the smallest that holds a released packet, a skipped
+-- number and a later released packet at once.
 const
   NSEQ  : 5;
-  RING  : 2;
+  RING  : 3;
   QLEN  : 4;
   NFREE : 6;
   PLACES : 2;
@@ -324,10 +326,8 @@ ruleset ok : boolean do
         play_started := true;
         play_ptr     := w.seq;
       end;
-      if !play_enabled | w.seq < play_ptr then
-        slot_state[sl] := S_RETURNING;
-        send_free(false, sl, w.seq, true);
-      elsif !ok then
+      -- Only egress FREEs move the base
+      if !play_enabled | w.seq < play_ptr | !ok then
         slot_state[sl] := S_RETURNING;
         send_free(false, sl, w.seq, false);
       else
@@ -462,6 +462,13 @@ invariant "a credit token per regulator place while enabled"
 invariant "window base never passes the play pointer"
   play_started -> base <= play_ptr;
 
+invariant "window base never passes a packet still to be sent"
+  forall sl : slot_t do
+    (slot_state[sl] = S_PRESENT | slot_state[sl] = S_RELEASED |
+     slot_state[sl] = S_QUEUED | slot_state[sl] = S_READING) ->
+      slot_seq[sl] >= base
+  end;
+
 invariant "present packets lie inside the play window"
   forall sl : slot_t do
     slot_state[sl] = S_PRESENT ->
@@ -474,6 +481,14 @@ liveness "every slot is returned after the legs stop"
 
 cover "a packet is dropped behind a held slot"
   held_drop;
+
+cover "a discard above a released packet that still waits"
+  exists held : slot_t do
+    exists late : slot_t do
+      (slot_state[held] = S_RELEASED | slot_state[held] = S_QUEUED) &
+      slot_state[late] = S_RETURNING & slot_seq[late] > slot_seq[held]
+    end
+  end;
 
 cover "a lagging copy replaces an errored write"
   any_out & last_out = 0;

@@ -461,6 +461,8 @@ module sps_merge
   `SPS_COVER(c_credit_empty, event_valid_i && (credit_q == '0))
   `SPS_COVER(c_free_waits, (free_valid != '0) && take_event)
   `SPS_COVER(c_free_contend, free_valid == '1)
+  `SPS_ASSERT(a_playout_free_holds_base, free_playout_valid_i |-> !free_playout_i.advance)
+  `SPS_ASSERT(a_shaper_free_holds_base, free_shaper_valid_i |-> !free_shaper_i.advance)
   `SPS_ASSERT(a_free_granted, init_done_q && !take_event && (free_valid != '0) |-> take_free)
   `SPS_ASSERT(a_rr_range, rr_q < 2'(NUM_FREE))
 

@@ -6,6 +6,8 @@ module sps_merge_rules
   import sps_pkg::*;
   import sps_merge_pkg::*;
 (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     input  merge_event_t                   event_i,
     input  logic         [      EXT_W-1:0] free_next_i,
     input  flow_state_t                    state_i,
@@ -22,6 +24,8 @@ module sps_merge_rules
     output logic                           resync_set_o,
     output logic         [   NUM_LEGS-1:0] seen_set_o
 );
+
+  `include "sps_assert.svh"
 
   // ===========================================================================
   // Event decode
@@ -73,15 +77,18 @@ module sps_merge_rules
 
   logic same_ssrc;
   logic prev_ssrc;
+  logic prev_match;
   logic stale;
 
   assign same_ssrc = (event_i.ssrc == state_i.ssrc);
   assign prev_ssrc = (event_i.ssrc == state_i.prev_ssrc);
+  assign prev_match = prev_ssrc || !state_i.prev_differs;
 
-  // The sequence test applies only while the previous SSRC equals the
-  // current one, because after a new-SSRC resync it would also catch new
-  // packets that happen to land just below the resync point.
-  assign stale = state_i.prev_valid && stale_recent_i && prev_ssrc
+  // The previous SSRC is tested only when it differs from the current one,
+  // and the sequence test only when it does not. After a new-SSRC resync
+  // the sequence test would also catch new packets that land just below
+  // the resync point.
+  assign stale = state_i.prev_valid && stale_recent_i && prev_match
                && (state_i.prev_differs || (prev_distance >= ring_floor_i));
 
   // ===========================================================================
@@ -302,5 +309,45 @@ module sps_merge_rules
       seen_set_o[leg] = 1'b1;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifdef SPS_ASSERTIONS_ON
+  logic [SEQ_W-1:0] high_before;
+  logic [SEQ_W-1:0] high_after;
+  logic [SEQ_W-1:0] offset_before;
+  logic [SEQ_W-1:0] offset_after;
+  logic             free_keeps_state;
+  logic             claim_inside;
+
+  assign high_before = state_i.base[SEQ_W-1:0] + state_i.high_rel;
+  assign high_after = state_o.base[SEQ_W-1:0] + state_o.high_rel;
+  assign offset_before = state_i.base[SEQ_W-1:0] + state_i.offset_rel;
+  assign offset_after = state_o.base[SEQ_W-1:0] + state_o.offset_rel;
+  assign free_keeps_state = (high_after == high_before) && (offset_after == offset_before)
+                          && (state_o.prev_rel == state_i.prev_rel)
+                          && (state_o.run == state_i.run) && (state_o.ssrc == state_i.ssrc);
+  assign claim_inside = !ext_rel_o[REL_W-1] && (ext_rel_o[SEQ_W-1:0] < ring_size_i);
+`endif
+
+  `SPS_ASSERT(a_rules_outcome_kind,
+              (outcome_o == OUT_NONE) == !(is_packet || is_command || is_free))
+  `SPS_ASSERT(a_rules_window_onehot, $onehot({in_window, late, too_far}))
+  `SPS_ASSERT(a_rules_claim_live, claim_o |-> is_packet && event_i.hit && state_i.enabled)
+  `SPS_ASSERT(a_rules_claim_in_window, claim_o && (outcome_o != OUT_START) |-> claim_inside)
+  `SPS_ASSERT(a_rules_free_only_base, (outcome_o == OUT_FREE) |-> free_keeps_state)
+  `SPS_ASSERT(a_rules_resync_maps_packet,
+              resync_set_o |-> (SEQ_W'(event_i.seq + state_o.offset_rel) == ext_rel_o[SEQ_W-1:0]))
+  `SPS_ASSERT(a_rules_resync_run, resync_set_o |-> candidate && (count_new >= k_eff))
+  `SPS_ASSERT(a_rules_resync_lands,
+              resync_set_o |-> (SEQ_W'(high_resync - state_i.high_rel) == SEQ_W'(count_new)))
+  `SPS_ASSERT(a_rules_stale_recent,
+              (outcome_o == OUT_STALE) |-> state_i.prev_valid && stale_recent_i)
+  `SPS_COVER(c_rules_resync_far, outcome_o == OUT_RESYNC_FAR)
+  `SPS_COVER(c_rules_stale_by_sequence,
+             (outcome_o == OUT_STALE) && !state_i.prev_differs && !same_ssrc)
+  `SPS_COVER(c_rules_free_moves, (outcome_o == OUT_FREE) && free_moves)
 
 endmodule

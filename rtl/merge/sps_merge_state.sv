@@ -343,6 +343,8 @@ module sps_merge_state
   end
 
   sps_merge_rules u_rules (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
       .event_i         (s4_event_q),
       .free_next_i     (s4_free_next_q),
       .state_i         (s4_state),

@@ -534,7 +534,6 @@ module sps_playout
   logic                             released;
   logic                             below;
   logic                             discard;
-  logic                             advance;
   logic        [        SLOT_W-1:0] target;
   logic        [SLOT_WORD_BITS-1:0] target_bit;
   logic        [SLOT_WORD_BITS-1:0] flushed;
@@ -557,7 +556,6 @@ module sps_playout
     new_state    = old_state;
     released     = 1'b0;
     discard      = 1'b0;
-    advance      = 1'b0;
     commit_store = 1'b0;
     state_wr     = 1'b0;
     plane_wr     = 1'b0;
@@ -567,7 +565,6 @@ module sps_playout
         OP_STORE: begin
           // The first packet after enable sets P, even when its write failed
           discard      = !old_state.enabled || cur[7].op.error || below;
-          advance      = !old_state.enabled || below;
           commit_store = !discard;
           state_wr     = 1'b1;
           if (old_state.enabled && !old_state.started) begin
@@ -665,7 +662,9 @@ module sps_playout
       free_push         = 1'b1;
       free_data.ext_seq = cur[7].op.seq;
       free_data.slot    = cur[7].op.slot;
-      free_data.advance = advance;
+      // Only the egress moves B. A number below P was passed by a skip for a
+      // later released packet, whose egress FREE moves B past it.
+      free_data.advance = 1'b0;
     end else if (flush7 && (flushed != '0)) begin
       free_push      = 1'b1;
       free_data.slot = cur[7].op.slot;

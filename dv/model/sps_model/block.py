@@ -61,6 +61,8 @@ class Sent:
     frame: bytes
     release: int
     deadline: int
+    class_two: int = 0
+    stamp: int = 0
 
 
 class Block:
@@ -183,8 +185,7 @@ class Block:
     def _on_disable_written(self, flow):
         self.playout.disable(flow, self.now)
         self._drain_frees()
-        dropped = self.shaper.disable(flow)
-        if dropped is not None:
+        for dropped in self.shaper.disable(flow):
             self.merge.free(flow, dropped.ext_seq, dropped.slot, False)
 
     def _on_frame(self, data):
@@ -223,11 +224,10 @@ class Block:
         error = bool(self.write_error and self.write_error(accepted))
         if error:
             self.counters.glob(Global.WRITE_ERROR)
-        item = self.playout.written(accepted.flow, accepted.ext, accepted.slot,
-                                    len(accepted.datagram), accepted.timestamp, accepted.arrival,
-                                    accepted.start, accepted.resync, error, self.now, accepted)
-        if item is not None:
-            accepted.deadline = item.deadline
+        self.playout.written(accepted.flow, accepted.ext, accepted.slot, len(accepted.datagram),
+                             accepted.timestamp, accepted.arrival, accepted.start, accepted.resync,
+                             error, self.now, accepted)
+        accepted.deadline = self.playout.last_deadline
         self._drain_frees()
         self._take_releases()
 
@@ -261,7 +261,8 @@ class Block:
         frame = rewrite(accepted.datagram, self.params[packet.flow])
         self.sent.append(Sent(packet.flow, packet.ext_seq, packet.slot, departure.adt,
                               departure.entry, departure.due, departure.overdue, frame,
-                              packet.release, accepted.deadline))
+                              packet.release, accepted.deadline, departure.class_two,
+                              departure.stamp))
         self.counters.flow(Flow.TX_PACKETS, packet.flow)
         self.counters.flow(Flow.TX_BYTES, packet.flow, len(frame))
 

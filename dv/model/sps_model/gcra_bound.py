@@ -183,8 +183,7 @@ def run_slotted(connections, arrival_lists, slots):
 
     for slot in range(slots):
         for flow, queue in enumerate(queues):
-            state = shaper.flows[flow]
-            if state.buffered is None and queue and queue[0] <= slot:
+            if shaper.room(flow) and queue and queue[0] <= slot:
                 shaper.release(Packet(flow, 1, queue.popleft()), slot)
         shaper.step(slot, slot)
     return shaper.departures

@@ -80,20 +80,22 @@ class Merge:
         self.flows[flow].enabled = False
 
     def free(self, flow, ext, slot, advance):
+        """Return one slot; only the egress FREE of a read packet sets advance."""
         state = self.flows[flow]
         if advance:
             state.base = serial_max(state.base, wrap(ext + 1, 32))
-        if self.claimed[slot] is not None:
-            self.claimed[slot] = None
-            self.claimed_count[flow] -= 1
+        return self._unclaim(flow, slot)
 
     def free_word(self, flow, word, mask):
-        for bit in range(64):
-            if mask >> bit & 1:
-                slot = word * 64 + bit
-                if self.claimed[slot] is not None:
-                    self.claimed[slot] = None
-                    self.claimed_count[flow] -= 1
+        """Return the slots of one 64-slot word under mask; B is unchanged."""
+        return sum(self._unclaim(flow, word * 64 + bit) for bit in range(64) if mask >> bit & 1)
+
+    def _unclaim(self, flow, slot):
+        if self.claimed[slot] is None:
+            return 0
+        self.claimed[slot] = None
+        self.claimed_count[flow] -= 1
+        return 1
 
     # =========================================================================
     # Packets

@@ -5,6 +5,7 @@
 from dataclasses import dataclass, field
 
 from .fixed import TICK_FRAC, ceil_shift, serial_lt, signed, wrap
+from .params import REG_PLACES
 
 JUMP_LIMIT = 1 << 24
 ADVANCE_LIMIT = 1 << 20
@@ -68,7 +69,7 @@ class Stored:
 class FlowPlay:
     enabled: bool = False
     pointer: int = None
-    credit: bool = False
+    credits: int = 0
     present: dict = field(default_factory=dict)
     timemap: TimeMap = field(default_factory=TimeMap)
     timer: int = None
@@ -93,9 +94,10 @@ class Playout:
         self.flows = [FlowPlay() for _ in range(flows)]
         self.frees = []
         self.releases = []
+        self.last_deadline = None
 
     def enable(self, flow):
-        self.flows[flow] = FlowPlay(enabled=True, credit=True)
+        self.flows[flow] = FlowPlay(enabled=True, credits=REG_PLACES)
 
     def disable(self, flow, now):
         from .counters import Flow
@@ -117,22 +119,24 @@ class Playout:
 
         # Time map of every packet without the error flag, discarded ones included
         mapped = None
+        self.last_deadline = None
         if not error:
             jumps = state.timemap.jumps
             mapped = state.timemap.map(timestamp, arrival, params.tick, self.config.map_limit,
                                        reanchor=start or resync)
             if state.timemap.jumps != jumps:
                 self.counters.flow(Flow.TS_JUMP, flow)
+            self.last_deadline = deadline(mapped, params.delay)
 
         # Discards
         if not state.enabled:
-            self.frees.append((flow, ext, slot, True, "disabled"))
+            self.frees.append((flow, ext, slot, False, "disabled"))
             self.counters.flow(Flow.DISCARDED, flow)
             return None
         if start:
             state.pointer = ext
         if state.pointer is not None and serial_lt(ext, state.pointer):
-            self.frees.append((flow, ext, slot, True, "late"))
+            self.frees.append((flow, ext, slot, False, "late"))
             self.counters.flow(Flow.DISCARDED, flow)
             return None
         if error:
@@ -140,13 +144,15 @@ class Playout:
             self.counters.flow(Flow.DISCARDED, flow)
             return None
 
-        item = Stored(ext, slot, length, deadline(mapped, params.delay), tag)
+        item = Stored(ext, slot, length, self.last_deadline, tag)
         state.present[ext] = item
         self.evaluate(flow, now)
         return item
 
     def credit_return(self, flow, now):
-        self.flows[flow].credit = True
+        state = self.flows[flow]
+        assert state.credits < REG_PLACES, f"flow {flow}: credit returned with all credits held"
+        state.credits += 1
         self.evaluate(flow, now)
 
     def first_present(self, state, ring):
@@ -159,6 +165,15 @@ class Playout:
         return min(candidates, key=lambda ext: wrap(ext - state.pointer, 32))
 
     def evaluate(self, flow, now):
+        """Release while a credit is held and the first present packet is due."""
+        released = None
+        while True:
+            release = self._evaluate_once(flow, now)
+            if release is None:
+                return released
+            released = release
+
+    def _evaluate_once(self, flow, now):
         from .counters import Flow
         state = self.flows[flow]
         if not state.enabled:
@@ -172,7 +187,7 @@ class Playout:
         if now < item.deadline:
             state.timer = item.deadline
             return None
-        if not state.credit:
+        if not state.credits:
             state.timer = None
             return None
         skipped = wrap(first - state.pointer, 32)
@@ -180,7 +195,7 @@ class Playout:
             self.counters.flow(Flow.SKIPPED, flow, skipped)
         del state.present[first]
         state.pointer = wrap(first + 1, 32)
-        state.credit = False
+        state.credits -= 1
         state.timer = None
         release = Release(flow, first, item.slot, item.length, now, skipped, item.tag)
         self.releases.append(release)

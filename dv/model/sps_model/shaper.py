@@ -3,10 +3,11 @@
 # =============================================================================
 
 import heapq
+from collections import deque
 from dataclasses import dataclass, field
 
 from .fixed import RATE_FRAC, ceil_shift
-from .params import EXTRACT_CYCLES, LAMBDA_NS, PACER_SLACK_NS
+from .params import LAMBDA_NS, PACER_SLACK_NS, REG_PLACES
 
 ONE = 1 << RATE_FRAC
 
@@ -56,6 +57,8 @@ class Departure:
     due: int
     overdue: bool
     cycle: int = 0
+    class_two: int = 0
+    stamp: int = 0
 
     @property
     def idd(self):
@@ -69,7 +72,7 @@ class _FlowState:
     first: bool = True
     tdt: int = 0
     g: int = 0
-    buffered: Packet = None
+    buffered: deque = field(default_factory=deque)
     check_cycle: int = 0
     in_edd: bool = False
     waiting: bool = False
@@ -83,8 +86,9 @@ class Shaper:
     the reference setup). Lengths are transmit frame bytes.
     """
 
-    def __init__(self, flows=512, timing=None, port_rate=0, port_overhead=0):
+    def __init__(self, flows=512, timing=None, port_rate=0, port_overhead=0, places=REG_PLACES):
         self.timing = timing or ShaperTiming()
+        self.places = places
         self.flows = [_FlowState() for _ in range(flows)]
         self.port_rate = port_rate
         self.port_overhead = port_overhead
@@ -116,18 +120,23 @@ class Shaper:
         state.tdt = 0
 
     def disable(self, flow):
+        """Discard the flow's regulator buffer; return its packets, older first."""
         state = self.flows[flow]
         state.enabled = False
-        dropped = state.buffered
-        state.buffered = None
+        dropped = list(state.buffered)
+        state.buffered.clear()
+        state.waiting = False
+        state.fire_cycle = None
         self.pending.discard(flow)
-        if dropped is not None:
-            self.discarded.append(dropped)
+        self.discarded.extend(dropped)
         return dropped
 
     def holding(self, flow):
         state = self.flows[flow]
-        return state.buffered is not None or state.in_edd
+        return bool(state.buffered) or state.in_edd
+
+    def room(self, flow):
+        return len(self.flows[flow].buffered) < self.places
 
     # =========================================================================
     # Stepping
@@ -135,16 +144,16 @@ class Shaper:
 
     def release(self, packet, cycle):
         state = self.flows[packet.flow]
-        assert state.buffered is None, f"regulator buffer of flow {packet.flow} is full"
-        state.buffered = packet
-        state.waiting = False
-        state.fire_cycle = None
+        assert len(state.buffered) < self.places, f"regulator buffer of flow {packet.flow} is full"
+        state.buffered.append(packet)
         self.pending.add(packet.flow)
-        state.check_cycle = max(state.check_cycle, cycle + self.timing.release_to_check)
+        if len(state.buffered) == 1:
+            state.waiting = False
+            state.fire_cycle = None
+            state.check_cycle = max(state.check_cycle, cycle + self.timing.release_to_check)
 
     def _enter(self, flow, state, now, cycle):
-        packet = state.buffered
-        state.buffered = None
+        packet = state.buffered.popleft()
         params = state.params
         entry = now
         if state.first:
@@ -161,9 +170,9 @@ class Shaper:
         self.entered.append(flow)
 
     def _eligible(self, state, now, cycle):
-        if state.buffered is None or state.in_edd or cycle < state.check_cycle:
+        if not state.buffered or state.in_edd or cycle < state.check_cycle:
             return False
-        eligible = max(state.buffered.release, state.g)
+        eligible = max(state.buffered[0].release, state.g)
         if now < eligible:
             state.waiting = True
             return False
@@ -192,7 +201,8 @@ class Shaper:
             state = self.flows[flow]
             if self._eligible(state, now, cycle):
                 self._enter(flow, state, now, cycle)
-                self.pending.discard(flow)
+                if not state.buffered:
+                    self.pending.discard(flow)
 
     def next_extract_time(self):
         """Earliest time of a possible extraction in the event mode."""
@@ -203,7 +213,7 @@ class Shaper:
 
     def next_event_time(self):
         """Earliest time at which a buffered packet can become eligible."""
-        times = [max(self.flows[flow].buffered.release, self.flows[flow].g)
+        times = [max(self.flows[flow].buffered[0].release, self.flows[flow].g)
                  for flow in self.pending if not self.flows[flow].in_edd]
         return min(times) if times else None
 
@@ -233,7 +243,7 @@ class Shaper:
         self.pacer_next = max(self.pacer_next, max(adt - PACER_SLACK_NS, 0) << RATE_FRAC) + port_time
         self.last_extract = cycle
 
-        departure = Departure(flow, packet, adt, entry, due, adt > due, cycle)
+        departure = Departure(flow, packet, adt, entry, due, adt > due, cycle, key[0], key[2])
         self.departures.append(departure)
         return departure
 

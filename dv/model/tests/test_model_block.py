@@ -75,3 +75,33 @@ def test_disable_flushes_and_drops_later_packets():
     assert block.counters.get(2, 4, 0, FLOW) == 5
     assert block.counters.get(0, Rx.DISABLED, 0) == 1
     assert block.merge.claimed_count[FLOW] == 0
+
+
+def test_discard_below_play_pointer_leaves_window_base():
+    # Seq 1 arrives just before seq 2 is released past it, so its write
+    # completes below P while seq 2 is still in the shaper.
+    block = build()
+    block.frame(0, rtp_frame(seq=0, timestamp=0), 1000)
+    block.frame(0, rtp_frame(seq=2, timestamp=2), 2000)
+    block.frame(1, rtp_frame(seq=1, timestamp=1), 223_123)
+    block.run(223_733)
+    assert block.counters.get(2, 3, 0, FLOW) == 1
+    assert block.merge.flows[FLOW].base == 1
+    block.run(1_000_000)
+    assert [item.ext for item in block.sent] == [0, 2]
+    assert block.merge.flows[FLOW].base == 3
+    assert block.merge.claimed_count[FLOW] == 0
+
+
+def test_playout_releases_into_both_regulator_places():
+    # Six packets due together: two leave the playout at once, and each later
+    # one follows the credit of the packet two ahead of it.
+    block = build()
+    for index in range(6):
+        block.frame(0, rtp_frame(seq=index, timestamp=0), 1000 + index * 200)
+    block.run(1_000_000)
+    sent = [item for item in block.sent if item.flow == FLOW]
+    assert [item.ext for item in sent] == list(range(6))
+    assert sent[0].release == sent[1].release == sent[0].entry
+    assert [item.release for item in sent[2:]] == [item.entry for item in sent[:-2]]
+    assert all(later.entry >= earlier.adt for earlier, later in zip(sent, sent[1:]))

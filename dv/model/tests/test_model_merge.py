@@ -181,3 +181,45 @@ def test_same_ssrc_resync_clears_leg_history():
     copies = feed(merge, [(1, 10, 1), (1, 11, 1)], now=200)
     assert [decision.ext for decision in copies] == [5001, 5002]
     assert not any(decision.out_of_order for decision in copies)
+
+
+# =============================================================================
+# Window base and FREE
+# =============================================================================
+
+def test_free_without_advance_keeps_base():
+    merge = setup()
+    feed(merge, [(0, 10, 1), (0, 11, 1), (0, 12, 1)])
+    assert merge.free(FLOW, 11, merge.slot_of(FLOW, 11), False) == 1
+    assert merge.flows[FLOW].base == 10
+    assert merge.claimed_count[FLOW] == 2
+    # The slot is free again, so a later copy inside the window is taken.
+    assert feed(merge, [(1, 11, 1)])[0].kind == m.ACCEPT
+
+
+def test_egress_free_advances_base_as_serial_maximum():
+    merge = setup()
+    feed(merge, [(0, 65535, 1), (0, 0, 1), (0, 1, 1)])
+    merge.free(FLOW, 0, merge.slot_of(FLOW, 0), True)
+    assert merge.flows[FLOW].base == 1
+    merge.free(FLOW, 0xFFFFFFFF, merge.slot_of(FLOW, 65535), True)
+    assert merge.flows[FLOW].base == 1
+    assert feed(merge, [(1, 65535, 1)])[0].kind == m.LATE
+
+
+def test_word_free_clears_claims_and_keeps_base():
+    merge = setup()
+    feed(merge, [(0, seq, 1) for seq in range(20, 24)])
+    slots = [merge.slot_of(FLOW, seq) for seq in range(20, 24)]
+    mask = sum(1 << (slot % 64) for slot in slots) | 1 << 63
+    assert merge.free_word(FLOW, slots[0] // 64, mask) == 4
+    assert merge.claimed_count[FLOW] == 0
+    assert merge.flows[FLOW].base == 20
+
+
+def test_free_of_an_unclaimed_slot_changes_no_count():
+    merge = setup()
+    feed(merge, [(0, 30, 1)])
+    assert merge.free(FLOW, 31, merge.slot_of(FLOW, 31), True) == 0
+    assert merge.claimed_count[FLOW] == 1
+    assert merge.flows[FLOW].base == 32

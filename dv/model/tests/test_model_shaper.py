@@ -24,7 +24,7 @@ def run(shaper, releases, until):
         for packet in releases.get(time, []):
             queues.setdefault(packet.flow, []).append(packet)
         for flow, queue in queues.items():
-            if queue and shaper.flows[flow].buffered is None:
+            while queue and shaper.room(flow):
                 shaper.release(queue.pop(0), time)
         shaper.step(time, time)
     return shaper.departures
@@ -128,15 +128,36 @@ def test_long_run_rate_of_a_lone_flow():
     assert expected - 50 - 4 <= span <= expected + 4
 
 
-def test_disable_discards_buffered_packet():
+def test_disable_discards_both_places_older_first():
     shaper = Shaper(2, ShaperTiming(lam=8))
     shaper.configure(0, shaping(1.0, 4.0, 10))
     shaper.enable(0)
     shaper.release(Packet(0, 100, 0), 0)
     shaper.step(0, 0)
     shaper.release(Packet(0, 100, 1), 1)
-    assert shaper.holding(0)
+    shaper.release(Packet(0, 100, 2), 2)
+    assert not shaper.room(0)
     dropped = shaper.disable(0)
-    assert dropped.release == 1
+    assert [packet.release for packet in dropped] == [1, 2]
     departures = run(shaper, {}, 100)
     assert len(departures) == 1
+    assert not shaper.holding(0)
+
+
+def test_two_places_enter_in_release_order():
+    # The second place fills while the first packet waits for G, and it
+    # enters only after the older packet has departed.
+    shaper = Shaper(2, ShaperTiming(lam=8), port_rate=to_rate(0.01))
+    shaper.configure(0, shaping(1.0, 4.0, 0))
+    shaper.enable(0)
+    for release in range(3):
+        assert shaper.room(0)
+        shaper.release(Packet(0, 100, 0, tag=release), 0)
+        if release == 0:
+            shaper.step(0, 0)
+    assert not shaper.room(0)
+    departures = run(shaper, {}, 2000)
+    assert [departure.packet.tag for departure in departures] == [0, 1, 2]
+    for earlier, later in zip(departures, departures[1:]):
+        assert later.entry >= earlier.adt
+        assert later.adt - earlier.adt >= 400 - 8

@@ -97,7 +97,7 @@ def test_discards_below_pointer_are_mapped_and_counted():
     playout, counters, Flow = playout_of_one_flow()
     playout.written(0, 100, 4, 100, 0, 50_000, True, False, False, 50_000)
     assert playout.written(0, 99, 3, 100, 1 << 25, 50_100, False, False, False, 50_100) is None
-    assert playout.frees[-1][3] is True
+    assert playout.frees[-1][3] is False
     assert counters.get(2, Flow.DISCARDED, flow=0) == 1
     assert counters.get(2, Flow.TS_JUMP, flow=0) == 1
 
@@ -109,3 +109,30 @@ def test_disabled_flow_write_counts_discarded():
     playout.written(0, 101, 5, 100, 90, 50_200, False, False, False, 50_200)
     assert counters.get(2, Flow.FLUSHED, flow=0) == 1
     assert counters.get(2, Flow.DISCARDED, flow=0) == 1
+    assert [free[3] for free in playout.frees] == [False, False]
+
+
+def test_two_credits_release_two_due_packets():
+    playout, counters, Flow = playout_of_one_flow(delay=0)
+    for ext in range(100, 103):
+        playout.written(0, ext, ext % 16, 100, 0, 50_000, ext == 100, False, False, 50_000)
+    assert [release.ext for release in playout.releases] == [100, 101]
+    assert playout.flows[0].credits == 0
+    playout.credit_return(0, 50_010)
+    assert [release.ext for release in playout.releases] == [100, 101, 102]
+    assert playout.releases[-1].time == 50_010
+
+
+def test_missing_packet_stored_before_next_deadline_is_not_skipped():
+    playout, counters, Flow = playout_of_one_flow(delay=1000)
+    playout.written(0, 100, 4, 100, 0, 50_000, True, False, False, 50_000)
+    playout.written(0, 102, 6, 100, 9, 50_020, False, False, False, 50_020)
+    playout.evaluate(0, 51_000)
+    assert [release.ext for release in playout.releases] == [100]
+    playout.written(0, 101, 5, 100, 1, 51_005, False, False, False, 51_005)
+    assert playout.flows[0].timer == 62_112
+    playout.evaluate(0, 62_112)
+    assert playout.flows[0].credits == 0
+    playout.credit_return(0, 152_000)
+    assert [release.ext for release in playout.releases] == [100, 101, 102]
+    assert counters.get(2, Flow.SKIPPED, flow=0) == 0

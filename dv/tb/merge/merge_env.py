@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from merge_model import SharedMerge
 from merge_ref import CMD_DISABLE, CMD_ENABLE, DEC_ACCEPT, DEC_COMMAND, Count, Decision, MergeRef, Packet
 
 CLOCK_PS = 2083
@@ -61,6 +62,15 @@ def unpack(layout, word):
     return fields
 
 
+def checked_fields(dec, cnt):
+    """Decision and count fields that the scoreboard compares."""
+    fields = dict(kind=dec.kind)
+    if dec.kind == DEC_ACCEPT:
+        fields.update(ext=dec.ext, slot=dec.slot, start=bool(dec.start), resync=bool(dec.resync))
+    fields.update({name: int(getattr(cnt, name)) for name, _ in COUNT})
+    return fields
+
+
 # =============================================================================
 # Records
 # =============================================================================
@@ -96,7 +106,8 @@ class MergeEnv:
     def __init__(self, dut, seed=1, resync_k=2, stale_window=10_000_000, leg_holdoff=1_000_000):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.model = MergeRef(resync_k, stale_window, leg_holdoff)
+        self.model = SharedMerge(resync_k, stale_window, leg_holdoff)
+        self.designer = MergeRef(resync_k, stale_window, leg_holdoff)
         self.cfg = dict(resync_k=resync_k, stale_window=stale_window, leg_holdoff=leg_holdoff)
         self.now = 5_000_000_000
         self.cycle = 0
@@ -168,9 +179,10 @@ class MergeEnv:
         self.config_dirty = False
         self.free_waits = [0, 0, 0]
         self.dut.cfg_i.value = pack(CONFIG, **self.cfg)
-        self.model.resync_k = self.cfg["resync_k"]
-        self.model.stale_window = self.cfg["stale_window"]
-        self.model.leg_holdoff = self.cfg["leg_holdoff"]
+        for reference in (self.model, self.designer):
+            reference.resync_k = self.cfg["resync_k"]
+            reference.stale_window = self.cfg["stale_window"]
+            reference.leg_holdoff = self.cfg["leg_holdoff"]
 
     async def set_ring(self, flow, base, log):
         """Write a flow's ring while the event stream is idle."""
@@ -182,6 +194,7 @@ class MergeEnv:
         await FallingEdge(dut.clk_i)
         dut.param_valid_i.value = 0
         self.model.set_ring(flow, base, log)
+        self.designer.set_ring(flow, base, log)
 
     # =========================================================================
     # Stimulus
@@ -367,11 +380,16 @@ class MergeEnv:
     def _admit(self, item):
         if isinstance(item, Packet):
             dec, cnt = self.model.packet(item, item.arrival)
+            second = checked_fields(*self.designer.packet(item, item.arrival))
+            if second != checked_fields(dec, cnt):
+                self.errors.append(f"cycle {self.cycle}, event {item}: the block model gives "
+                                   f"{checked_fields(dec, cnt)}, the unit reference {second}")
             result = Result(item, self.now, self.cycle, dec, cnt)
             flow = item.flow if item.hit else None
         else:
             _, flow, cmd = item
             dec = self.model.command(flow, cmd)
+            self.designer.command(flow, cmd)
             result = Result(item, self.now, self.cycle, dec)
         self.pending.append(result)
         self.results.append(result)
@@ -381,6 +399,7 @@ class MergeEnv:
 
     def _admit_free(self, free):
         self.model.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask)
+        self.designer.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask)
         slots = self.claimed_slots.setdefault(free.flow, set())
         if free.word:
             for bit in range(64):

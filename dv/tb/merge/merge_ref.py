@@ -243,10 +243,8 @@ class MergeRef:
     def _stale(self, state, pkt, now, ring):
         if not state.prev_valid or now - state.resync_time >= self.stale_window:
             return False
-        if pkt.ssrc != state.prev_ssrc:
-            return False
         if state.prev_ssrc != state.ssrc:
-            return True
+            return pkt.ssrc == state.prev_ssrc
         point = state.resync_point
         mapped = self._extend(point, pkt.seq, state.prev_offset)
         below = (point - mapped) & MASK32

@@ -224,12 +224,14 @@ async def resync_same_ssrc_case1(dut):
     assert got[4:] == ["accepted", "duplicate"] * 17, got
     assert accepted_exts(env, 4, since) == list(range(1002, 1020))
 
-    # Old copies just below the resync point are stale, not candidates
+    # Old copies just below the resync point are stale, not candidates. The
+    # sequence test ignores the SSRC, so a third source there is stale too.
     since = len(env.packet_results())
     env.send(4, 1, 999, SSRC_A)
     env.send(4, 1, 1000, SSRC_A)
+    env.send(4, 0, 998, SSRC_C)
     await env.drain()
-    assert outcomes(env, since) == ["stale", "stale"]
+    assert outcomes(env, since) == ["stale", "stale", "stale"], outcomes(env, since)
 
 
 @cocotb.test()
@@ -344,6 +346,51 @@ async def free_without_advance_case6(dut):
     env.send(10, 1, 104, SSRC_A)
     await env.drain()
     assert outcomes(env, since) == ["late"]
+
+
+@cocotb.test()
+async def discard_holds_base_t3(dut):
+    """N = 16: 100 waits in the shaper, 102 was released past a skipped 101,
+    and the late copy of 101 is accepted and then discarded below P."""
+    env = MergeEnv(dut, seed=27)
+    await env.start(ring_params=[(72, 3072, 4)])
+    env.enable(72)
+    env.send(72, 0, 100, SSRC_A)
+    for seq in range(102, 116):
+        env.send(72, 0, seq, SSRC_A)
+    env.send(72, 1, 101, SSRC_A)
+    await env.drain()
+    assert accepted_exts(env, 72) == [100] + list(range(102, 116)) + [101]
+    slot = {r.decision["ext_seq"]: r.decision["slot"] for r in env.packet_results()}
+
+    # The discard of 101 leaves B at 100, so 116 is beyond the window rather
+    # than an overrun of the slot that 100 still holds
+    env.free(PLAYOUT, Free(72, 101, slot[101], advance=False))
+    await env.drain()
+    since = env.queued_packets()
+    env.send(72, 0, 116, SSRC_A)
+    await env.drain()
+    assert outcomes(env, since) == ["too_far"], outcomes(env, since)
+
+    # 100 departs and B moves to 101, then 102 departs and B passes 101
+    env.free(EGRESS, Free(72, 100, slot[100], True))
+    await env.drain()
+    since = env.queued_packets()
+    env.send(72, 1, 116, SSRC_A)
+    env.send(72, 1, 117, SSRC_A)
+    await env.drain()
+    env.free(EGRESS, Free(72, 102, slot[102], True))
+    await env.drain()
+    env.send(72, 1, 117, SSRC_A)
+    env.send(72, 1, 118, SSRC_A)
+    env.send(72, 0, 101, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["accepted", "too_far", "accepted", "accepted", "late"], \
+        outcomes(env, since)
+    assert [r.decision["slot"] for r in rows[2:4]] == [slot[101], slot[102]]
+    assert rows[0].decision["slot"] == slot[100]
+    assert env.model.claimed_count[72] == 16
 
 
 @cocotb.test()
@@ -643,8 +690,6 @@ def release_policy(env, flow, dec):
     delay = rng.randint(20, 300)
     if pick < 0.85:
         env.schedule_free(delay, EGRESS, Free(flow, dec["ext_seq"], dec["slot"], True))
-    elif pick < 0.93:
-        env.schedule_free(delay, PLAYOUT, Free(flow, dec["ext_seq"], dec["slot"], True))
     elif pick < 0.97:
         env.schedule_free(delay, PLAYOUT, Free(flow, dec["ext_seq"], dec["slot"], False))
     else:

@@ -9,9 +9,11 @@ from pathlib import Path
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
+import sim_options
+
 TB_DIR = Path(__file__).resolve().parent
 ROOT = TB_DIR.parents[2]
-BUILD_DIR = ROOT / "build" / "merge"
+BUILD_DIR = ROOT / os.environ.get("MERGE_BUILD_DIR", "build/merge")
 
 SOURCES = [
     "rtl/pkg/sps_pkg.sv",
@@ -22,6 +24,7 @@ SOURCES = [
     "rtl/merge/sps_merge_order.sv",
     "rtl/merge/sps_slot_manager.sv",
     "rtl/merge/sps_merge.sv",
+    "formal/sps_slot_manager_sva.sv",
 ]
 
 
@@ -33,8 +36,7 @@ def test_merge():
         includes=[ROOT / "rtl" / "common"],
         hdl_toplevel="sps_merge",
         build_dir=BUILD_DIR,
-        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET",
-                    "-O2", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=sim_options.build_args("-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2"),
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
@@ -43,8 +45,8 @@ def test_merge():
         build_dir=BUILD_DIR,
         test_dir=BUILD_DIR,
         testcase=os.environ.get("MERGE_TESTCASE") or None,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        seed=1,
+        plusargs=sim_options.plusargs("merge", default_seed=7),
+        seed=sim_options.seed(),
     )
     total, failed = get_results(Path(results))
     assert total > 0, "no test ran"

@@ -14,6 +14,30 @@ from sps_model.merge import ACCEPT, DUPLICATE
 
 from traffic import tshark_fields, write_capture
 
+# A packet can be skipped only while its write is still in flight when the
+# deadline of a later present packet passes. Its write completes at most
+# 2.1 us after its first beat: 69 ns of reception (33 beats), 1.5 us in the
+# leg buffer behind the write stall that the buffer is sized to absorb, and
+# the 500 ns write response of the slowest memory the tests program. A run
+# that exceeds this fails. The margin adds 0.1 us for the playout pipeline
+# and 0.8 us because the model completes every write after one fixed latency.
+# Outside the margin the block must deliver exactly what the model delivers.
+WRITE_BOUND_NS = 2_100
+DELIVERY_MARGIN_NS = 3_000
+
+# A packet counts as waiting in the scheduler once both its entry in the model
+# and the departure of its flow's previous packet lie this far before the
+# departure being checked. The block enters a packet up to about 45 cycles
+# (94 ns) after the model does: the playout release, the eligibility test 10
+# cycles after the release, 11 cycles to become extractable, and one entry
+# per cycle when many flows are due together.
+SCHEDULING_GUARD_NS = 250
+
+# That lag differs from packet to packet by a few tens of ns, and so do the
+# block's due dates against the model's. Due dates closer than this, but not
+# equal, are not compared.
+SCHEDULING_DUE_GUARD_NS = 50
+
 
 class Scoreboard:
     def __init__(self, env, config, flows, log):
@@ -211,7 +235,7 @@ class Scoreboard:
         flow = int.from_bytes(ip[22:24], "big") - 20000
         return flow if flow in self.flows else None
 
-    def check_delivery(self, margin_ns=3_000, required=True):
+    def check_delivery(self, margin_ns=DELIVERY_MARGIN_NS, required=True):
         model = self.model
         expected = defaultdict(list)
         for item in model.accepted:
@@ -239,14 +263,49 @@ class Scoreboard:
 
         if not required:
             return
+        self.check_write_bound()
         sent = {(item.flow, item.ext) for items in self.matched.values() for item, _ in items}
+        wanted = {(item.flow, item.ext) for item in model.sent}
+        close = 0
         for flow, items in expected.items():
             for item in items:
-                if (flow, item.ext) in self.removed or item.deadline is None:
+                key = (flow, item.ext)
+                if key in self.removed:
                     continue
-                if item.arrival + margin_ns <= item.deadline and (flow, item.ext) not in sent:
+                if item.deadline is not None and item.arrival + margin_ns > item.deadline:
+                    close += 1
+                    continue
+                if key in wanted and key not in sent:
                     self.error(f"flow {flow}: ext {item.ext} (seq {item.seq}) accepted at "
                                f"{item.arrival} with deadline {item.deadline} never transmitted")
+                elif key in sent and key not in wanted:
+                    self.error(f"flow {flow}: ext {item.ext} (seq {item.seq}) accepted at "
+                               f"{item.arrival} with deadline {item.deadline} transmitted, "
+                               f"the model discards it")
+        if close:
+            self.log.info("%d accepted packets arrived within %d ns of their deadline and may "
+                          "leave or be discarded", close, margin_ns)
+
+    def check_write_bound(self):
+        """Arrival to write completion of each accepted packet, the premise of the margin."""
+        base = self.config.buf_base
+        done = defaultdict(list)
+        for burst in self.env.aw:
+            if burst.done_cycle is not None and len(burst.data) >= 4:
+                length = int.from_bytes(burst.data[2:4], "big")
+                key = ((burst.address - base) // 2048, bytes(burst.data[:length]))
+                done[key].append(self.env.now(burst.done_cycle))
+        worst = 0
+        for item in self.model.accepted:
+            times = done.get((item.slot, bytes(item.datagram)))
+            if not times:
+                continue
+            latency = times.pop(0) - item.arrival
+            worst = max(worst, latency)
+            if latency > WRITE_BOUND_NS:
+                self.error(f"flow {item.flow}: ext {item.ext} written {latency} ns after its "
+                           f"arrival, beyond the {WRITE_BOUND_NS} ns the delivery margin assumes")
+        self.log.info("arrival to write completion: at most %d ns", worst)
 
     def check_deadlines(self, latency):
         """No frame leaves before its deadline plus the egress hold."""
@@ -255,6 +314,61 @@ class Scoreboard:
                 if item.deadline is not None and frame.now < item.deadline + latency:
                     self.error(f"flow {flow}: ext {item.ext} launched at {frame.now} before "
                                f"deadline {item.deadline}")
+
+    # =========================================================================
+    # Scheduling order
+    # =========================================================================
+
+    def check_scheduling(self, guard_ns=SCHEDULING_GUARD_NS, due_guard_ns=SCHEDULING_DUE_GUARD_NS):
+        """Each departure against the model's EDD keys of the packets waiting.
+
+        The departure time is taken from the launch, which the egress hold
+        places exactly EGRESS_LATENCY after it while no launch is late.
+        Returns the number of waiting packets that each rule put behind a
+        departure (class, due date, and entry order among equal due dates),
+        and the number of pairs left out as too close.
+        """
+        latency = self.config.egress_latency
+        assert latency, "departure times are taken from the egress hold"
+        keys = {(item.flow, item.ext): item for item in self.model.sent}
+        departures = []
+        for flow, pairs in self.matched.items():
+            for item, frame in pairs:
+                model = keys.get((flow, item.ext))
+                if model is not None:
+                    departures.append((frame.first_cycle, frame.now - latency, flow, model))
+        departures.sort(key=lambda entry: entry[0])
+
+        previous = {}
+        behind = {}
+        for _, adt, flow, model in departures:
+            if flow in previous:
+                behind[(flow, model.ext)] = previous[flow]
+            previous[flow] = adt
+
+        counts = {"class": 0, "due": 0, "entry": 0, "close": 0}
+        for index, (_, adt, flow, model) in enumerate(departures):
+            key = (model.class_two, model.due, model.stamp)
+            for _, _, other_flow, other in departures[index + 1:]:
+                waiting = max(other.entry, behind.get((other_flow, other.ext), other.entry))
+                if waiting + guard_ns > adt:
+                    continue
+                other_key = (other.class_two, other.due, other.stamp)
+                gap = abs(other.due - model.due)
+                if other.class_two == model.class_two and 0 < gap < due_guard_ns:
+                    counts["close"] += 1
+                elif other_key < key:
+                    self.error(f"departure at {adt}: flow {flow} ext {model.ext} (class "
+                               f"{model.class_two + 1}, due {model.due}, entry {model.entry}) left "
+                               f"before flow {other_flow} ext {other.ext} (class "
+                               f"{other.class_two + 1}, due {other.due}, entry {other.entry})")
+                elif other.class_two != model.class_two:
+                    counts["class"] += 1
+                elif other.due != model.due:
+                    counts["due"] += 1
+                else:
+                    counts["entry"] += 1
+        return counts
 
     # =========================================================================
     # Content
