@@ -10,7 +10,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotb_bus.bus import Bus
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame,
@@ -20,7 +20,8 @@ from cocotbext.axi.axi_channels import (AxiARBus, AxiAWBus, AxiBBus, AxiRBus, Ax
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus, AxiLiteRBus,
                                          AxiLiteReadBus, AxiLiteWBus, AxiLiteWriteBus)
-from cocotbext.axi.constants import AxiResp
+from cocotbext.axi.axil_master import AxiLiteWriteRespCmd
+from cocotbext.axi.constants import AxiProt, AxiResp
 from cocotbext.axi.memory import Memory
 
 MODEL = Path(__file__).resolve().parents[2] / "model"
@@ -29,6 +30,8 @@ if str(MODEL) not in sys.path:
 
 from sps_model import params as p  # noqa: E402
 from sps_model.lookup import FlowTable  # noqa: E402
+
+from monitor import MemoryMonitor  # noqa: E402
 
 # =============================================================================
 # Constants
@@ -273,6 +276,7 @@ class Env:
         self.read_latency = ns_to_cycles(READ_LATENCY_NS)
         self.faults = MemoryFaults()
         self.table = FlowTable()
+        self.memory_monitor = MemoryMonitor()
 
         self.aw = []
         self.ar = []
@@ -368,6 +372,7 @@ class Env:
                 write_open.clear()
                 write_bursts.clear()
                 read_open.clear()
+                self.memory_monitor.reset()
                 continue
 
             # Receive legs
@@ -409,6 +414,7 @@ class Env:
                 self._check_axi_constants("aw", cycle)
                 self.aw.append(burst)
                 write_open.append(burst)
+                self.memory_monitor.write_issued(cycle, burst.address)
             if int(dut.m_axi_wvalid_o.value) and int(dut.m_axi_wready_i.value):
                 if not write_open:
                     self.violations.append(f"cycle {cycle}: W beat before its AW")
@@ -419,11 +425,13 @@ class Env:
                     burst.strobes.append(int(dut.m_axi_wstrb_o.value))
                     if int(dut.m_axi_wlast_o.value):
                         write_bursts.append(write_open.popleft())
+                        self.memory_monitor.write_data(cycle, burst.address, burst.data)
             if int(dut.m_axi_bvalid_i.value) and int(dut.m_axi_bready_o.value):
                 if write_bursts:
                     burst = write_bursts.popleft()
                     burst.resp = int(dut.m_axi_bresp_i.value)
                     burst.done_cycle = cycle
+                    self.memory_monitor.write_done(cycle, burst.address, burst.resp)
 
             # Packet memory reads
             if int(dut.m_axi_arvalid_o.value) and int(dut.m_axi_arready_i.value):
@@ -431,6 +439,7 @@ class Env:
                 self._check_axi_constants("ar", cycle)
                 self.ar.append(burst)
                 read_open.append(burst)
+                self.memory_monitor.read_issued(cycle, burst.address)
             if int(dut.m_axi_rvalid_i.value) and int(dut.m_axi_rready_o.value) and read_open:
                 burst = read_open[0]
                 burst.data += int(dut.m_axi_rdata_i.value).to_bytes(64, "little")
@@ -439,9 +448,16 @@ class Env:
                 if int(dut.m_axi_rlast_i.value):
                     burst.done_cycle = cycle
                     read_open.popleft()
+                    self.memory_monitor.read_done(cycle, burst.address)
 
             if int(dut.irq_o.value):
                 self.irq_cycles.append(cycle)
+
+            # A memory violation ends the test at once, whatever it checks later
+            found = self.memory_monitor.new_errors()
+            if found:
+                self.violations += found
+                raise AssertionError(f"packet memory monitor: {found[0]}")
 
     def _check_axi_constants(self, channel, cycle):
         dut = self.dut
@@ -561,9 +577,29 @@ class Registers:
             await self.env.wait_cycles(64)
         raise AssertionError("INIT_DONE never set")
 
+    async def write_strobed(self, address, value, strobes, prot=AxiProt.NONSECURE):
+        """One write with any strobe pattern, contiguous or not."""
+        write = self.master.write_if
+        done = Event()
+        write.in_flight_operations += 1
+        write._idle.clear()
+        await write.int_write_resp_command_queue.put(
+            AxiLiteWriteRespCmd(address, 4, 1, prot, done))
+        aw = write.aw_channel._transaction_obj()
+        aw.awaddr = address
+        aw.awprot = prot
+        w = write.w_channel._transaction_obj()
+        w.wdata = value & 0xFFFFFFFF
+        w.wstrb = strobes
+        await write.aw_channel.send(aw)
+        await write.w_channel.send(w)
+        await done.wait()
+        return int(done.data.resp)
+
     async def configure(self, config):
         await self.set("BUF_BASE_LO", config.buf_base & 0xFFFFF800)
         await self.set("BUF_BASE_HI", config.buf_base >> 32)
+        self.env.memory_monitor.set_base(config.buf_base & ~0x7FF)
         await self.set("PORT_RATE_LO", config.port_rate & 0xFFFFFFFF)
         await self.set("PORT_RATE_HI", config.port_rate >> 32)
         await self.set("PORT_OVERHEAD", config.port_overhead)
@@ -599,6 +635,7 @@ class Registers:
         for index, value in enumerate(params.to_regs()):
             await self.set(f"FLOW_PARAM{index}", value)
         await self.flow_command(flow, p.FLOW_WRITE)
+        self.env.memory_monitor.set_ring(flow, params.ring_base, params.ring_size)
 
     async def read_params(self, flow):
         await self.flow_command(flow, p.FLOW_READ)
@@ -634,6 +671,7 @@ class Registers:
             raise AssertionError("COMMIT_DONE never set")
         await self.set("IRQ_STATUS", 1 << p.IRQ_COMMIT_DONE)
         self.env.table.commit(writes)
+        self.env.memory_monitor.note_keys(writes)
 
     async def add_key(self, leg, dst_ip, dst_port, flow):
         from sps_model.parser import lookup_key

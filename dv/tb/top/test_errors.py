@@ -76,6 +76,32 @@ async def read_error_responses(dut):
         assert await registers.wait_idle(flow.flow), f"flow {flow.flow} stays busy"
 
 
+@cocotb.test()
+async def exclusive_okay_is_success(dut):
+    """Writes and reads answered EXOKAY are successes: nothing dropped, counted or raised."""
+    flows = [make_flow(flow) for flow in (58, 59)]
+    env, registers, scoreboard = await start(dut, flows)
+    await registers.set("IRQ_MASK", 1 << p.IRQ_WRITE_ERROR | 1 << p.IRQ_READ_ERROR)
+    env.faults.write_error = lambda address, index: AxiResp.EXOKAY if index % 2 else None
+    env.faults.read_error = lambda address, index: AxiResp.EXOKAY if index % 3 else None
+    schedule = paced(flows, 20, 60, env.cycle + 50, skew=(0, 30))
+    await run_schedule(env, spaced(schedule))
+
+    # The monitor has already checked every read against an OKAY or EXOKAY write
+    scoreboard.run_model()
+    scoreboard.check_delivery()
+    scoreboard.check_port_conformance()
+    await scoreboard.check_counters(registers)
+    scoreboard.finish()
+    assert len(env.tx) == 40, f"{len(env.tx)} of 40 frames sent"
+    assert sum(burst.resp == AxiResp.EXOKAY for burst in env.aw) >= 15
+    assert sum(burst.resp == AxiResp.EXOKAY for burst in env.ar) >= 20
+    assert await registers.counter(Group.GLOBAL, Global.WRITE_ERROR) == 0
+    assert await registers.counter(Group.GLOBAL, Global.READ_ERROR) == 0
+    assert not await irq_status(registers) & (1 << p.IRQ_WRITE_ERROR | 1 << p.IRQ_READ_ERROR)
+    assert not int(dut.irq_o.value)
+
+
 # =============================================================================
 # Transmit backpressure
 # =============================================================================

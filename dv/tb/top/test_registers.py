@@ -4,8 +4,9 @@
 
 import cocotb
 
-from env import Env, Registers
+from env import WARM_UP_FRAME, Env, Registers
 from sps_model import params as p
+from sps_model.counters import Group, Rx, cnt_sel
 from sps_model.lookup import h3_index
 from sps_model.parser import lookup_key
 
@@ -190,3 +191,108 @@ async def lookup_registers(dut):
         assert await registers.get("LK_RD_KEY_IP") == write.key_ip
         assert await registers.get("LK_RD_KEY_PORT") == write.key_port
         assert await registers.get("LK_RD_ENTRY") == (1 << 16 | write.flow << 20)
+
+
+@cocotb.test()
+async def write_strobe_rules(dut):
+    """Strobes pick the bytes written, the IRQ_STATUS bits cleared and whether a command acts."""
+    env = Env(dut)
+    await env.start()
+    registers = Registers(env)
+    await registers.wait_init()
+    errors = []
+
+    async def expect(name, wanted, text):
+        value = await registers.get(name)
+        if value != wanted:
+            errors.append(f"{text}: {name} {value:#x}, expected {wanted:#x}")
+
+    # Read-write registers, any pattern of strobes
+    for name in ("STALE_WINDOW", "LEG_HOLDOFF", "MAP_LIMIT"):
+        address = p.REGISTER_BY_NAME[name].address
+        await registers.set(name, 0x11223344)
+        value = 0x11223344
+        for strobes, data in ((0b0101, 0xAABBCCDD), (0b1010, 0x55667788), (0b0000, 0xFFFFFFFF),
+                              (0b1001, 0x0F0000F0), (0b0110, 0x00ABCD00)):
+            resp = await registers.write_strobed(address, data, strobes)
+            mask = sum(0xFF << 8 * lane for lane in range(4) if strobes >> lane & 1)
+            value = (value & ~mask | data & mask) & 0xFFFFFFFF
+            if resp != 0:
+                errors.append(f"{name}: strobes {strobes:04b} answered {resp}")
+            await expect(name, value, f"strobes {strobes:04b}")
+
+    # Address bits 1:0 and the protection bits are ignored
+    address = p.REGISTER_BY_NAME["STALE_WINDOW"].address
+    for low, prot in ((1, 7), (2, 2), (3, 5)):
+        resp = await registers.write_strobed(address + low, 0x0A0B0C00 + low, 0xF, prot=prot)
+        if resp != 0:
+            errors.append(f"STALE_WINDOW at +{low} answered {resp}")
+        await expect("STALE_WINDOW", 0x0A0B0C00 + low, f"write at offset +{low}, prot {prot}")
+
+    # Only the field bits of a register with a narrow field are kept
+    await registers.write_strobed(p.REGISTER_BY_NAME["RESYNC_K"].address, 0xFFFFFF05, 0b1110)
+    await expect("RESYNC_K", 2, "RESYNC_K with strobe 0 clear")
+    await registers.write_strobed(p.REGISTER_BY_NAME["RESYNC_K"].address, 0xFFFFFF05, 0b0001)
+    await expect("RESYNC_K", 5, "RESYNC_K with strobe 0")
+
+    # Read-only registers ignore writes under any strobes
+    for strobes in (0b0001, 0b1111, 0b0110):
+        resp = await registers.write_strobed(p.REGISTER_BY_NAME["ID"].address, 0, strobes)
+        if resp != 0:
+            errors.append(f"ID write with strobes {strobes:04b} answered {resp}")
+        await expect("ID", 0x53505331, f"ID write with strobes {strobes:04b}")
+
+    # FLOW_CMD acts only with strobe 0: a DISABLE of a disabled flow is refused
+    await registers.set("FLOW_SEL", 2)
+    await registers.set("IRQ_STATUS", 0xFF)
+    resp = await registers.write_strobed(p.REGISTER_BY_NAME["FLOW_CMD"].address,
+                                         p.FLOW_DISABLE * 0x01010101, 0b1110)
+    await env.wait_cycles(20)
+    await expect("FLOW_STATUS", 0, "FLOW_CMD DISABLE without strobe 0")
+    await expect("IRQ_STATUS", 0, "FLOW_CMD DISABLE without strobe 0")
+    await registers.write_strobed(p.REGISTER_BY_NAME["FLOW_CMD"].address, p.FLOW_DISABLE, 0b0001)
+    await env.wait_cycles(20)
+    await expect("FLOW_STATUS", 8, "FLOW_CMD DISABLE with strobe 0 alone")
+
+    # IRQ_STATUS bits are cleared only under strobe 0
+    irq = await registers.get("IRQ_STATUS")
+    if not irq & 1 << p.IRQ_CFG_REFUSED:
+        errors.append(f"CFG_REFUSED not set by a refused command, IRQ_STATUS {irq:#x}")
+    await registers.write_strobed(p.REGISTER_BY_NAME["IRQ_STATUS"].address, 0xFFFFFFFF, 0b1110)
+    await expect("IRQ_STATUS", irq, "IRQ_STATUS ones without strobe 0")
+    await registers.write_strobed(p.REGISTER_BY_NAME["IRQ_STATUS"].address, 0xFFFFFFFF, 0b0001)
+    await expect("IRQ_STATUS", 0, "IRQ_STATUS ones with strobe 0")
+
+    # LK_CMD STAGE acts only with strobe 0
+    await registers.set("LK_KEY_IP", 0xEF000001)
+    await registers.set("LK_KEY_PORT", 5004)
+    await registers.set("LK_ENTRY", 1 << 16 | 3 << 20)
+    await registers.write_strobed(p.REGISTER_BY_NAME["LK_CMD"].address,
+                                  p.LK_STAGE * 0x01010101, 0b1110)
+    await expect("LK_STATUS", 0, "LK_CMD STAGE without strobe 0")
+    await registers.write_strobed(p.REGISTER_BY_NAME["LK_CMD"].address, p.LK_STAGE, 0b0001)
+    await expect("LK_STATUS", 1, "LK_CMD STAGE with strobe 0")
+    await registers.set("LK_CMD", p.LK_CLEAR)
+
+    # CNT_CMD READ_CLEAR acts only with strobe 0, on a frame that arrived before RX_ENABLE
+    await env.play([(env.cycle + 2, 0, WARM_UP_FRAME, False),
+                    (env.cycle + 20, 0, WARM_UP_FRAME, False)])
+    await env.wait_cycles(50)
+    await registers.set("CNT_SEL", cnt_sel(Group.LEG, Rx.NOT_READY, 0))
+    await registers.write_strobed(p.REGISTER_BY_NAME["CNT_CMD"].address,
+                                  p.CNT_READ_CLEAR * 0x01010101, 0b1110)
+    await env.wait_cycles(20)
+    await expect("CNT_DATA_LO", 0, "CNT_CMD READ_CLEAR without strobe 0")
+    await registers.write_strobed(p.REGISTER_BY_NAME["CNT_CMD"].address, p.CNT_READ_CLEAR, 0b0001)
+    await env.wait_cycles(20)
+    await expect("CNT_DATA_LO", 2, "CNT_CMD READ_CLEAR with strobe 0")
+    if await registers.counter(Group.LEG, Rx.NOT_READY, 0) != 0:
+        errors.append("RXC_NOT_READY not cleared by READ_CLEAR")
+
+    # Unmapped offsets answer SLVERR under any strobes
+    for strobes in (0b0000, 0b0001, 0b1000):
+        resp = await registers.write_strobed(0x038, 0x12345678, strobes)
+        if resp != SLVERR:
+            errors.append(f"unmapped 0x038 with strobes {strobes:04b} answered {resp}")
+
+    assert not errors, "; ".join(errors)

@@ -10,6 +10,7 @@ from scoreboard import Scoreboard, check_all, run_schedule
 from sps_model import params as p
 from sps_model.counters import Group, Rx
 from sps_model.lookup import FlowTable
+from sps_model.parser import lookup_key
 from test_datapath import start
 from traffic import make_flow, paced, spaced
 
@@ -225,3 +226,92 @@ async def reconfigure_without_warm_up(env, config, flows):
         for leg in range(2):
             await registers.add_key(leg, flow.rx_ip, flow.rx_port, flow.flow)
     return registers
+
+
+@cocotb.test()
+async def frame_in_first_cycle_after_reset(dut):
+    """A frame whose first beat comes in the first cycle after reset is not ready, on both legs."""
+    flow = make_flow(85, payload=300)
+    env, registers, scoreboard = await start(dut, [flow])
+    config = scoreboard.config
+    frame = flow.frame(seq=3, timestamp=0)
+    watch = ResetWatch(env)
+    for leg in range(2):
+        env.rx_source[leg].pause = True
+
+    async def frames_and_read():
+        for leg in range(2):
+            await env.send_frame(leg, frame)
+        await registers.read(p.REGISTER_BY_NAME["ID"].address)
+
+    # The read is presented in reset, so its handshake marks the first cycle after it
+    task = await reset_with_access(env, watch, access=frames_and_read)
+    for leg in range(2):
+        env.rx_source[leg].pause = False
+    await task
+    for leg in range(2):
+        await env.rx_source[leg].wait()
+    await env.wait_cycles(4)
+    firsts = [item.first_cycle for item in env.rx if item.data == frame]
+    assert firsts == [watch.handshakes.get("ar")] * 2, (firsts, watch.handshakes, env.reset_edge)
+
+    # After configuration only the next frames pass
+    forget_traffic(env)
+    registers = await reconfigure_without_warm_up(env, config, [flow])
+    await env.play([(env.cycle + 2, leg, flow.frame(seq=4, timestamp=10), False)
+                    for leg in range(2)])
+    await env.wait_cycles(8000)
+    for leg in range(2):
+        assert await registers.counter(Group.LEG, Rx.NOT_READY, leg) == 1, f"leg {leg}"
+        assert await registers.counter(Group.LEG, Rx.FRAME, leg) == 1, f"leg {leg}"
+    assert [rtp_seq(item.data) for item in env.tx] == [4]
+
+
+@cocotb.test()
+async def commands_refused_until_init_done(dut):
+    """After a reset in mid-traffic, FLOW_CMD and LK_CMD are refused until INIT_DONE, which
+    comes within 16,384 cycles."""
+    flows = [make_flow(flow, delay=1_500) for flow in (86, 87)]
+    env, registers, scoreboard = await start(dut, flows)
+    watch = ResetWatch(env)
+    traffic = cocotb.start_soon(env.play(spaced(paced(flows, 30, 30, env.cycle + 20))))
+    await env.wait_cycles(400)
+    await reset_with_access(env, watch)
+    assert not watch.errors, watch.errors[:5]
+    registers = Registers(env)
+    env.table = FlowTable()
+
+    # Before INIT_DONE, with frames still arriving
+    assert not await registers.get("STATUS") & 1, "INIT_DONE set in the first cycles after reset"
+    await registers.set("FLOW_SEL", 86)
+    await registers.set("FLOW_CMD", p.FLOW_ENABLE)
+    status = await registers.get("FLOW_STATUS")
+    assert status & 8 and not status & 1, f"ENABLE before INIT_DONE: FLOW_STATUS {status:#x}"
+    await registers.set("LK_KEY_IP", flows[0].rx_ip)
+    await registers.set("LK_KEY_PORT", flows[0].rx_port)
+    await registers.set("LK_ENTRY", 1 << 16 | 86 << 20)
+    await registers.set("LK_CMD", p.LK_STAGE)
+    staged = await registers.get("LK_STATUS") & 0xF
+    assert staged == 0, f"LK_CMD STAGE before INIT_DONE staged {staged}"
+
+    # INIT_DONE within 16,384 cycles of the end of reset
+    done_cycle = None
+    while env.cycle - env.reset_edge < 20_000:
+        if await registers.get("STATUS") & 1:
+            done_cycle = env.cycle
+            break
+        await env.wait_cycles(16)
+    assert done_cycle is not None, "INIT_DONE never set"
+    # The poll adds up to 32 cycles
+    latency = done_cycle - env.reset_edge
+    assert latency <= 16_384 + 32, f"INIT_DONE {latency} cycles after reset"
+
+    # Afterwards the same commands act
+    await registers.write_params(86, flows[0].params)
+    status = await registers.flow_command(86, p.FLOW_ENABLE)
+    assert status & 1
+    key = lookup_key(0, flows[0].rx_ip, flows[0].rx_port)
+    await registers.stage(env.table.plan_insert(key, 86)[0])
+    assert await registers.get("LK_STATUS") & 0xF == 1
+    await registers.set("LK_CMD", p.LK_CLEAR)
+    await traffic

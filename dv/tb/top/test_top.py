@@ -10,14 +10,15 @@ from pathlib import Path
 import pytest
 from cocotb_tools.runner import Verilator
 
+import sim_options
+
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 MODEL = ROOT / "dv" / "model"
 
 QUICK_MODULES = ["test_registers", "test_datapath", "test_merge_cases", "test_errors",
-                 "test_reset"]
-LONG_MODULES = ["test_line_rate"]
-RUN_LONG = os.environ.get("SPS_LONG", "") not in ("", "0")
+                 "test_reset", "test_scheduling", "test_review_cases", "test_full_scale",
+                 "test_line_rate"]
 
 
 # =============================================================================
@@ -52,7 +53,7 @@ def file_list():
 
 
 def build_dir():
-    base = Path(os.environ.get("SPS_BUILD_DIR", ROOT / "build"))
+    base = Path(os.environ.get("SPS_BUILD_DIR", ROOT / "build")).resolve()
     tag = os.environ.get("SPS_BUILD_TAG")
     return base / (f"top_{tag}" if tag else "top")
 
@@ -83,9 +84,8 @@ def top_build():
     runner.build(
         sources=[],
         hdl_toplevel="sps_top",
-        build_args=["-F", str(file_list()), "-I" + str(rtl_root() / "common"), "--assert",
-                    "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                    "-O2", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=sim_options.build_args("-F", str(file_list()), "-I" + str(rtl_root() / "common"),
+                                          "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"),
         build_dir=directory,
         waves=bool(os.environ.get("SPS_WAVES")),
         always=False,
@@ -110,8 +110,8 @@ def run_case(top_build, module, name):
         build_dir=directory,
         results_xml=str(directory / f"{module}.{name}.xml"),
         waves=bool(os.environ.get("SPS_WAVES")),
-        seed=os.environ.get("SPS_SEED", "1"),
-        plusargs=["+verilator+rand+reset+2"],
+        seed=sim_options.seed(),
+        plusargs=sim_options.plusargs(f"top_{module}.{name}"),
         extra_env={"PYTHONPATH": python_path, "SPS_BUILD": str(directory)},
     )
     ran = 0
@@ -128,10 +128,4 @@ def run_case(top_build, module, name):
 
 @pytest.mark.parametrize("module,name", cases(QUICK_MODULES))
 def test_top(top_build, module, name):
-    run_case(top_build, module, name)
-
-
-@pytest.mark.skipif(not RUN_LONG, reason="long measurement, set SPS_LONG=1")
-@pytest.mark.parametrize("module,name", cases(LONG_MODULES))
-def test_top_long(top_build, module, name):
     run_case(top_build, module, name)
