@@ -9,8 +9,10 @@ recomputed. Each fault below was shown with a failing case and the
 architecture was changed. Findings 1 to 12 come from the review of the first
 architecture, and findings S1 to S6 from the review of the fixed one. Finding
 T1 was measured by the line-rate test and changed the architecture again, and
-findings T2 to T5 come from the review of that change. The fixes are
-specified in the interface specification.
+findings T2 to T5 come from the review of that change. T3 was later fixed
+by advancing B only on egress FREEs, and findings U1 to U5 come from the
+review of that change. The fixes are specified in the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +106,7 @@ specified in the interface specification.
      - The regulator holds one released packet per flow with its GCRA
        products computed ahead, so the next entry follows a departure within
        6 cycles. A single flow is limited to 32 Mpps, as specified.
-     - Shaper testbench: loop latency. Top level: line_rate_128_byte_frames, which misses the port rate (known issue)
+     - Shaper testbench: loop latency. Top level: line_rate_128_byte_frames
    * - 10
      - Descriptor queues of 16 entries cover only 190 ns at 128 bytes, so a
        350 ns DRAM write stall, the flush of a 16,384-slot ring, or both
@@ -170,7 +172,8 @@ specified in the interface specification.
      - High
      - A run of late candidates with the current SSRC resyncs only when the
        other leg has delivered no in-window packet for LEG_HOLDOFF. Runs of
-       too-far candidates and of a new SSRC resync as before.
+       too-far candidates (ext - H >= N, see U1) and of a new SSRC resync as
+       before.
      - Top level: lagging_leg_does_not_take_over. Merge testbench: lagging_leg_case5
    * - S6
      - The FREE of a DRAM write error moves B past packets that are still
@@ -197,14 +200,18 @@ specified in the interface specification.
      - Medium
      - The datasheet states both outcomes. The packet's own deadline has
        passed in both.
-     - Specification only, no test yet
+     - Top level: stored_after_overdue_release (both outcomes reached)
    * - T3
      - N = 4, packet 10 waits for G in the regulator, 12 is released past a
        skipped 11, the late copy of 11 is discarded and B becomes 12. Packet
        14 maps to the slot of 10 and is dropped as an overrun.
      - Low
-     - Stated as a limitation of the window guarantee.
-     - Specification only, no test yet
+     - Only egress FREEs advance B. While 10 waits, B stays at 10, so 14 is
+       outside the window and dropped as too far, and the lagging leg's copy
+       of 14 is accepted once 10 has departed.
+     - Merge testbench: discard_holds_base_t3. Top level:
+       held_packet_ring_of_4, held_packet_ring_of_16. Slot lifecycle model
+       (make model)
    * - T4
      - REG_PLACES set to 3 or 1 makes the regulator's one-bit place index
        and two-bit counts overwrite or overrun a place.
@@ -216,7 +223,49 @@ specified in the interface specification.
        one credit, so the specification decides against the design in the
        gap-fill case of finding T2.
      - High
-     - The datasheet describes two places and two credits. The reference
-       model's playout and shaper still hold one credit and are listed as a
-       known issue.
-     - Top level: test_merge_cases, test_datapath
+     - The datasheet and the reference model describe two places and two
+       credits, and the top-level scoreboard no longer tolerates early
+       releases.
+     - Top level: test_merge_cases, test_datapath, stored_after_overdue_release
+   * - U1
+     - N = 16, K = 2. 100 waits in the regulator with B = 100 and H = 113,
+       101 is skipped and 102 released. Leg A's 116 and 117 are too far,
+       form a resync run and resync the flow, so the lagging leg's 114 and
+       115 map onto 112 and 113 and are dropped as duplicates without a
+       sender restart.
+     - Medium
+     - A too-far packet is a resync candidate only when ext - H >= N.
+       Section 4.3 gives the rule for choosing N.
+     - Merge testbench: held_base_no_resync. Top level:
+       held_packet_ring_of_16
+   * - U2
+     - N = 4, K = 2. 10 to 12 are lost on both legs and the write of 13
+       fails. Nothing reaches the playout, so P and B stay at 10, and every
+       resync maps its packet to H + K, outside the window. The flow sends
+       nothing until it is disabled and enabled.
+     - Medium
+     - No fix. Moving B at a resync leaves P behind, and the playout would
+       number the packet wrongly. Stated as a limitation with its recovery.
+     - Specification only, no test yet
+   * - U3
+     - N = 4. 11 is accepted on the lagging leg and its write is delayed,
+       11 is skipped and 10 and 12 are read, so B = 13. 15 is inside the
+       window but finds slot 3 still claimed by 11 and is dropped as an
+       overrun, which the delivery guarantee did not except.
+     - Medium
+     - The delivery guarantee excepts a slot still claimed by a packet
+       below B whose discard is on the way.
+     - Slot lifecycle model (make model)
+   * - U4
+     - N = 4, RESYNC_K = 5. Each resync maps its packet to H + 5, still too
+       far, and the flow resyncs again after every five packets.
+     - Low
+     - The run length is min(max(RESYNC_K, 1), N).
+     - Merge testbench: run_length_at_most_ring
+   * - U5
+     - 101 is discarded below P while B is still 100, and a reordered copy
+       of 101 on the other leg is accepted and discarded again.
+     - Low
+     - Nothing is sent twice. The datasheet states that FC_DISCARDED can
+       count one number twice.
+     - Specification only

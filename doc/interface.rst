@@ -215,7 +215,7 @@ Offset     Name           Access Reset        Fields
 0x01C      PORT_RATE_HI   RW     0            [13:0] port rate bits 45:32
 0x020      PORT_OVERHEAD  RW     24           [7:0] bytes added to each frame on the line
 0x024      EGRESS_LATENCY RW     0            [15:0] launch hold in ns, 0 disables the hold
-0x028      RESYNC_K       RW     2            [3:0] resync run length K, 0 acts as 1
+0x028      RESYNC_K       RW     2            [3:0] resync run length (Section 9.1)
 0x02C      STALE_WINDOW   RW     10,000,000   [31:0] life of the stale-source tests in ns
 0x030      LEG_HOLDOFF    RW     1,000,000    [31:0] leg silence before a late resync in ns
 0x034      MAP_LIMIT      RW     100,000,000  [31:0] largest mapped-to-arrival distance in ns
@@ -330,6 +330,19 @@ The block does not check the values. Rings of different flows must not
 overlap, and a ring size, base or rate outside its range gives undefined
 results for the flows concerned. TICK should be the 16.40 value nearest to
 10^9 divided by the RTP clock rate (11,111.111 ns at 90 kHz).
+
+The ring must hold every packet of the flow from its arrival until the
+egress has read it, because the window base B waits for each released
+packet (Section 9.6). RING_LOG2 should give the smallest power of two for
+which
+
+    N ≥ r × (DELAY + skew + latency) + 2
+
+where r is the flow's highest packet rate in packets per ns, skew is the
+largest difference in delay between the two legs, and latency is the write
+latency plus the read latency of the packet memory, all in ns. The 2 covers
+the two packets that the regulator buffer may hold (Section 12.1). A smaller
+ring drops packets as too far while a released packet waits in the shaper.
 
 4.4 Flow commands
 -----------------
@@ -631,7 +644,10 @@ The merge decides, for each packet that hits a flow, whether it is written
 to the flow's ring. It processes one event per cycle, a packet or a flow
 command from the lookup or a FREE from the egress, playout or shaper, and
 keeps for each flow the state listed below. In this section N is the ring
-size 2^RING_LOG2 of the flow and K is RESYNC_K, or 1 when RESYNC_K is 0.
+size 2^RING_LOG2 of the flow and K is the resync run length
+min(max(RESYNC_K, 1), N). RESYNC_K of 0 acts as 1, and a ring smaller than
+RESYNC_K resyncs after N candidates, so that the packet of a resync, which
+maps to H + K, lands in the window once B has passed H.
 
 ======== ===== ================================================================
 Name     Bits  Meaning
@@ -713,7 +729,7 @@ its flow and leg.
      - FLC_LATE
    * - 7
      - ext − B ≥ N
-     - Too far, dropped. A resync candidate.
+     - Too far, dropped. A resync candidate only when ext − H ≥ N.
      - FLC_TOO_FAR
    * - 8
      - Otherwise, in window
@@ -743,7 +759,12 @@ follows:
 - Otherwise the run restarts with the candidate, with count 1.
 
 Packets that are not candidates leave the runs unchanged, except that an
-in-window packet empties the run of its leg (row 8).
+in-window packet empties the run of its leg (row 8). A too-far packet with
+ext − H < N is dropped as too far and touches no run. B waits for each
+released packet until the egress has read it, so packets that follow H
+without a gap can be too far while the regulator holds the flow, and a
+resync would then map their copies on the lagging leg onto numbers already
+taken. A packet with a new SSRC is a candidate wherever it maps.
 
 A candidate that extends or restarts its run so that the count equals K
 causes a resync, with one exception. A late candidate (row 6) whose ssrc
@@ -762,7 +783,8 @@ A resync performs the steps below, in which H is the value before the resync:
 
 The packet is then decided again at rows 7 and 8 with its new ext. It is
 normally in window and goes to the slot manager flagged RESYNC. If ext − B ≥
-N, it is dropped and counted in FLC_TOO_FAR, and the resync stands. The K − 1
+N, it is dropped and counted in FLC_TOO_FAR, and the resync stands (Section
+17.2 gives the case in which this repeats). The K − 1
 packets before it in the run map to H + 1 to H + K − 1, so copies of them that
 arrive later on the other leg fall into the window. Packets of the old stream
 already written play out first.
@@ -886,6 +908,11 @@ Otherwise                   Stored with the slot present and its         none
 P is the play pointer, the lowest extended sequence number that the playout
 may still release. FC_FLUSHED counts each flushed slot. A START write sets P
 even when it carries the error flag.
+
+FC_DISCARDED counts written packets, not sequence numbers. A discard below P
+returns its slot with advance clear, so while B is still below the number, a
+later copy of it from either leg is accepted, written and discarded again,
+and FC_DISCARDED counts the number twice.
 
 11.3 Release
 ------------
@@ -1255,11 +1282,12 @@ properties below:
 - Within a flow, each extended sequence number is transmitted at most once,
   and in ascending order.
 - A packet that reaches either leg while its flow is enabled, is not stale
-  and falls inside the window [B, B + N) at the merge is transmitted, unless
-  a DRAM error, an overflow drop or a disable removes it, provided its write
-  completes before P passes it. P passes a missing
-  sequence number only when the deadline of the next present packet has
-  passed.
+  and falls inside the window [B, B + N) at the merge is transmitted,
+  provided its write completes before P passes it. The exceptions are a DRAM
+  error, an overflow drop, a disable, and a slot that is still claimed by a
+  packet below B whose discard has not yet reached the merge (Section 17.2).
+  P passes a missing sequence number only when the deadline of the next
+  present packet has passed.
 - The departures of each flow conform to GCRA(X, 0) and GCRA(T, τ) at the
   flow's fixed-point values, where the spacing after a packet of length L is
   L × RATE_X and L × RATE_T. For consecutive departures k − 1 and k,
@@ -1289,6 +1317,13 @@ properties below:
   a write that is still on the way while the flow advances by N packets and
   the later packet is read. The protocol model of the slot lifecycle (make
   model) reaches this case.
+- When none of the numbers B to B + N − 1 reaches the playout, because each
+  was lost on both legs or its write failed, and H ≥ B + N − K, the flow
+  stops. Without a present packet P and B cannot move, every later packet is
+  too far, and each resync maps its packet to H + K, again beyond the window.
+  The flow transmits nothing until software disables and enables it (Section
+  14). This needs N consecutive numbers of which none is written, with a
+  write error on one of the highest K of them.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets

@@ -158,4 +158,18 @@ package sps_merge_pkg;
     return SEQ_W'(1) << ring_log;
   endfunction
 
+  // Resync run length K, RESYNC_K held between 1 and the ring size
+  function automatic logic [RUN_COUNT_W-1:0] run_length(input logic [RUN_COUNT_W-1:0] resync_k,
+                                                        input logic [RING_LOG_W-1:0] ring_log);
+    logic [SEQ_W-1:0] size;
+    size = ring_size(ring_log);
+    if (resync_k == '0) begin
+      return RUN_COUNT_W'(1);
+    end
+    if (SEQ_W'(resync_k) > size) begin
+      return RUN_COUNT_W'(size);
+    end
+    return resync_k;
+  endfunction
+
 endpackage

@@ -15,7 +15,7 @@ module sps_merge_rules
     input  logic         [      SEQ_W-1:0] ring_floor_i,
     input  logic                           stale_recent_i,
     input  logic         [   NUM_LEGS-1:0] holdoff_passed_i,
-    input  logic         [RUN_COUNT_W-1:0] resync_k_i,
+    input  logic         [RUN_COUNT_W-1:0] run_length_i,
     output flow_state_t                    state_o,
     output outcome_e                       outcome_o,
     output logic                           claim_o,
@@ -58,10 +58,12 @@ module sps_merge_rules
   logic [SEQ_W-1:0] distance;
   logic [SEQ_W-1:0] prev_distance;
   logic [SEQ_W-1:0] late_limit;
+  logic [SEQ_W-1:0] far_limit;
   logic             in_window;
   logic             late;
   logic             late_far;
   logic             too_far;
+  logic             too_far_run;
 
   assign distance      = event_i.seq + state_i.offset_rel;
   assign prev_distance = event_i.seq + state_i.prev_rel;
@@ -70,6 +72,12 @@ module sps_merge_rules
   assign late          = !in_window && (distance >= late_limit);
   assign late_far      = late && (distance <= ring_floor_i);
   assign too_far       = !in_window && !late;
+
+  // A too-far packet joins a run only when it lies N or more above H, so a
+  // base held by a packet in the shaper starts no resync. far_limit needs
+  // no wrap test because H is at most N - 1 above B.
+  assign far_limit     = state_i.high_rel + ring_size_i;
+  assign too_far_run   = too_far && (distance >= far_limit);
 
   // ===========================================================================
   // Source tests
@@ -96,7 +104,6 @@ module sps_merge_rules
   // ===========================================================================
 
   run_t                   run;
-  logic [RUN_COUNT_W-1:0] k_eff;
   logic                   run_same;
   logic                   run_extend;
   logic                   run_repeat;
@@ -109,11 +116,10 @@ module sps_merge_rules
   logic                   trigger;
 
   assign run            = state_i.run[leg];
-  assign k_eff          = (resync_k_i == '0) ? RUN_COUNT_W'(1) : resync_k_i;
   assign run_same       = (run.count != '0) && (event_i.ssrc == run.ssrc);
   assign run_extend     = run_same && (event_i.seq == run.next);
   assign run_repeat     = run_same && (SEQ_W'(event_i.seq + 1'b1) == run.next);
-  assign run_grows      = (run.count < k_eff);
+  assign run_grows      = (run.count < run_length_i);
   assign candidate_late = same_ssrc && late_far;
 
   // A run longer than K slides its first packet along, so the packet that
@@ -131,7 +137,7 @@ module sps_merge_rules
   end
 
   assign other_quiet = !state_i.seen_valid[other_leg] || holdoff_passed_i[other_leg];
-  assign trigger     = !run_repeat && (count_new >= k_eff) && (!late_new || other_quiet);
+  assign trigger     = !run_repeat && (count_new >= run_length_i) && (!late_new || other_quiet);
 
   // ===========================================================================
   // Resync mapping
@@ -169,7 +175,7 @@ module sps_merge_rules
 
   logic candidate;
 
-  assign candidate = !same_ssrc || late_far || too_far;
+  assign candidate = !same_ssrc || late_far || too_far_run;
 
   always_comb begin
     outcome_o = OUT_NONE;
@@ -334,18 +340,24 @@ module sps_merge_rules
 
   `SPS_ASSERT(a_rules_outcome_kind,
               (outcome_o == OUT_NONE) == !(is_packet || is_command || is_free))
-  `SPS_ASSERT(a_rules_window_onehot, $onehot({in_window, late, too_far}))
+  `SPS_ASSERT(a_rules_window_onehot, is_packet |-> $onehot({in_window, late, too_far}))
   `SPS_ASSERT(a_rules_claim_live, claim_o |-> is_packet && event_i.hit && state_i.enabled)
   `SPS_ASSERT(a_rules_claim_in_window, claim_o && (outcome_o != OUT_START) |-> claim_inside)
   `SPS_ASSERT(a_rules_free_only_base, (outcome_o == OUT_FREE) |-> free_keeps_state)
   `SPS_ASSERT(a_rules_resync_maps_packet,
               resync_set_o |-> (SEQ_W'(event_i.seq + state_o.offset_rel) == ext_rel_o[SEQ_W-1:0]))
-  `SPS_ASSERT(a_rules_resync_run, resync_set_o |-> candidate && (count_new >= k_eff))
+  `SPS_ASSERT(a_rules_resync_run, resync_set_o |-> candidate && (count_new >= run_length_i))
+  `SPS_ASSERT(
+      a_rules_run_length,
+      is_packet && state_i.enabled |-> (run_length_i != '0) && (SEQ_W'(run_length_i) <= ring_size_i))
+  `SPS_ASSERT(a_rules_far_run_above_high,
+              resync_set_o && same_ssrc && !late |-> (distance >= far_limit))
   `SPS_ASSERT(a_rules_resync_lands,
               resync_set_o |-> (SEQ_W'(high_resync - state_i.high_rel) == SEQ_W'(count_new)))
   `SPS_ASSERT(a_rules_stale_recent,
               (outcome_o == OUT_STALE) |-> state_i.prev_valid && stale_recent_i)
   `SPS_COVER(c_rules_resync_far, outcome_o == OUT_RESYNC_FAR)
+  `SPS_COVER(c_rules_too_far_near_high, (outcome_o == OUT_TOO_FAR) && !too_far_run)
   `SPS_COVER(c_rules_stale_by_sequence,
              (outcome_o == OUT_STALE) && !state_i.prev_differs && !same_ssrc)
   `SPS_COVER(c_rules_free_moves, (outcome_o == OUT_FREE) && free_moves)

@@ -264,6 +264,8 @@ module sps_merge_state
     end
   end
 
+  logic [RUN_COUNT_W-1:0] s4_run_length_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q        <= 1'b0;
@@ -273,6 +275,7 @@ module sps_merge_state
       s4_ring_q         <= '0;
       s4_size_q         <= '0;
       s4_floor_q        <= '0;
+      s4_run_length_q   <= '0;
       s4_near_q         <= 1'b0;
       s4_stale1_q       <= 1'b0;
       s4_hold1_q        <= 1'b0;
@@ -290,6 +293,7 @@ module sps_merge_state
       s4_ring_q         <= s3_ring_q;
       s4_size_q         <= s3_size_q;
       s4_floor_q        <= s3_floor_q;
+      s4_run_length_q   <= run_length(resync_k_i, s3_ring_q.ring_log);
       s4_near_q         <= s3_near;
       s4_stale1_q       <= s3_stale1_q;
       s4_hold1_q        <= s3_hold1_q;
@@ -352,7 +356,7 @@ module sps_merge_state
       .ring_floor_i    (s4_floor_q),
       .stale_recent_i  (stale_recent),
       .holdoff_passed_i(holdoff_passed),
-      .resync_k_i      (resync_k_i),
+      .run_length_i    (s4_run_length_q),
       .state_o         (rules_state),
       .outcome_o       (rules_outcome),
       .claim_o         (rules_claim),

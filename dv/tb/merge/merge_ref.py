@@ -126,9 +126,8 @@ class MergeRef:
         self.claimed = {}
         self.claimed_count = [0] * flows
 
-    @property
-    def k(self):
-        return max(self.resync_k, 1)
+    def run_length(self, flow):
+        return min(max(self.resync_k, 1), self.ring_size(flow))
 
     def set_ring(self, flow, ring_base, ring_log):
         self.rings[flow] = (ring_base, ring_log)
@@ -213,6 +212,9 @@ class MergeRef:
                 return dec, cnt
             reason, late_run = "late", True
         elif not serial_lt(ext, (state.base + ring) & MASK32):
+            if serial_lt(ext, (state.high + ring) & MASK32):
+                cnt.too_far = True
+                return dec, cnt
             reason, late_run = "too_far", False
         else:
             state.runs[pkt.leg] = None
@@ -253,10 +255,11 @@ class MergeRef:
     def _candidate(self, state, pkt, late, now):
         """Update this leg's run and return True when the flow resyncs."""
         run = state.runs[pkt.leg]
+        k = self.run_length(pkt.flow)
         if run is not None and run.ssrc == pkt.ssrc and pkt.seq == (run.last + 1) & MASK16:
             run.last = pkt.seq
             run.late = run.late and late
-            if run.count < self.k:
+            if run.count < k:
                 run.count += 1
             else:
                 run.first = (run.first + 1) & MASK16
@@ -266,7 +269,7 @@ class MergeRef:
             run = Run(pkt.ssrc, pkt.seq, pkt.seq, 1, late)
             state.runs[pkt.leg] = run
 
-        if run.count < self.k:
+        if run.count < k:
             return False
         if run.late and pkt.ssrc == state.ssrc:
             other = state.seen[1 - pkt.leg]

@@ -572,13 +572,14 @@ async def resync_lands_too_far(dut):
     await env.drain()
     slot = {r.decision["ext_seq"]: r.decision["slot"] for r in env.packet_results()}
 
-    # Free the slot of ext 17 with B left at 0, as for an errored write
+    # Free the slot of ext 17 with B left at 0, as for an errored write. The
+    # run starts at H + N, and 33 maps to 18, too far but below H + N.
     env.free(PLAYOUT, Free(71, 1, slot[1], advance=False))
     await env.drain()
     since = env.queued_packets()
-    env.send(71, 0, 16, SSRC_A)
-    env.send(71, 0, 17, SSRC_A)
-    env.send(71, 0, 18, SSRC_A)
+    env.send(71, 0, 31, SSRC_A)
+    env.send(71, 0, 32, SSRC_A)
+    env.send(71, 0, 33, SSRC_A)
     env.send(71, 1, 15, SSRC_A)
     await env.drain()
     rows = env.packet_results()[since:]
@@ -592,15 +593,109 @@ async def resync_lands_too_far(dut):
         env.free(EGRESS, Free(71, ext, slot[ext], True))
     await env.drain()
     since = env.queued_packets()
-    env.send(71, 0, 19, SSRC_A)
-    env.send(71, 0, 20, SSRC_A)
+    env.send(71, 0, 48, SSRC_A)
+    env.send(71, 0, 49, SSRC_A)
+    env.send(71, 0, 50, SSRC_A)
     await env.drain()
     rows = env.packet_results()[since:]
-    assert outcomes(env, since) == ["accepted", "accepted"], outcomes(env, since)
-    assert rows[0].decision["resync"] == 1 and rows[0].decision["ext_seq"] == 17
-    assert rows[1].decision["ext_seq"] == 18
-    assert [r.count["lost"] for r in rows] == [0, 0]
+    assert outcomes(env, since) == ["too_far", "accepted", "accepted"], outcomes(env, since)
+    assert rows[1].decision["resync"] == 1 and rows[1].decision["ext_seq"] == 17
+    assert rows[2].decision["ext_seq"] == 18
+    assert [r.count["lost"] for r in rows[1:]] == [0, 0]
     assert env.model.claimed_count[71] == 15
+
+
+@cocotb.test()
+async def held_base_no_resync(dut):
+    """N = 16, K = 2: 100 waits in the shaper with B at 100 and H at 113, so
+    leg 0's 116 and 117 are too far without a resync and leg 1's 114 and 115
+    are accepted."""
+    env = MergeEnv(dut, seed=28)
+    await env.start(ring_params=[(73, 3584, 4)])
+    env.enable(73)
+    env.send(73, 0, 99, SSRC_A)
+    await env.drain()
+    env.free(EGRESS, Free(73, 99, env.model.slot_of(73, 99), True))
+    await env.drain()
+
+    # Leg 0 loses 101, 114 and 115, leg 1 lags
+    since = env.queued_packets()
+    env.send(73, 0, 100, SSRC_A)
+    for seq in range(102, 114):
+        env.send(73, 0, seq, SSRC_A)
+    env.send(73, 0, 116, SSRC_A)
+    env.send(73, 0, 117, SSRC_A)
+    env.send(73, 1, 114, SSRC_A)
+    env.send(73, 1, 115, SSRC_A)
+    await env.drain()
+    got = outcomes(env, since)
+    assert got == ["accepted"] * 13 + ["too_far", "too_far", "accepted", "accepted"], got
+    assert accepted_exts(env, 73, since)[-2:] == [114, 115]
+    assert not any(r.count["resync"] for r in env.packet_results())
+
+    # 100 and 102 depart, 101 was skipped, and leg 1 fills in
+    for ext in (100, 102):
+        env.free(EGRESS, Free(73, ext, env.model.slot_of(73, ext), True))
+    await env.drain()
+    since = env.queued_packets()
+    for seq in (116, 117, 118):
+        env.send(73, 1, seq, SSRC_A)
+    await env.drain()
+    assert accepted_exts(env, 73, since) == [116, 117, 118]
+
+    # With B at 107 and H at 118, 134 starts a run, 133 is too far and
+    # touches it not, and 135 completes it
+    for ext in range(103, 107):
+        env.free(EGRESS, Free(73, ext, env.model.slot_of(73, ext), True))
+    await env.drain()
+    since = env.queued_packets()
+    for seq in (134, 133, 135):
+        env.send(73, 0, seq, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["too_far", "too_far", "accepted"], outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 0, 1]
+    assert rows[2].decision["resync"] == 1 and rows[2].decision["ext_seq"] == 120
+
+
+@cocotb.test()
+async def run_length_at_most_ring(dut):
+    """RESYNC_K = 5: a ring of 4 resyncs on the fourth candidate, one of 8 on
+    the fifth, and each resync lands in the window."""
+    env = MergeEnv(dut, seed=29, resync_k=5)
+    await env.start(ring_params=[(74, 3600, 2), (75, 3608, 3)])
+    for flow, size in ((74, 4), (75, 8)):
+        env.enable(flow)
+        for seq in range(10, 10 + size):
+            env.send(flow, 0, seq, SSRC_A)
+        await env.drain()
+        high = 9 + size
+        run = min(5, size)
+        for ext in range(10, high + 1):
+            env.free(EGRESS, Free(flow, ext, env.model.slot_of(flow, ext), True))
+        await env.drain()
+
+        # Same source, far above H
+        since = env.queued_packets()
+        for seq in range(100, 100 + run):
+            env.send(flow, 0, seq, SSRC_A)
+        await env.drain()
+        rows = env.packet_results()[since:]
+        assert outcomes(env, since) == ["too_far"] * (run - 1) + ["accepted"], outcomes(env, since)
+        assert rows[-1].decision["resync"] == 1
+        assert rows[-1].decision["ext_seq"] == high + run
+        env.free(EGRESS, Free(flow, high + run, rows[-1].decision["slot"], True))
+        await env.drain()
+
+        # New source
+        since = env.queued_packets()
+        for seq in range(500, 500 + run):
+            env.send(flow, 1, seq, SSRC_B)
+        await env.drain()
+        rows = env.packet_results()[since:]
+        assert outcomes(env, since) == ["candidate"] * (run - 1) + ["accepted"], \
+            outcomes(env, since)
+        assert rows[-1].decision["ext_seq"] == high + 2 * run
 
 
 # =============================================================================
