@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set option {-threads 2 -effort medium}
+array set option {-threads 2 -effort medium -parameters {}}
 array set option $argv
 foreach name {-top -file_list -sdc -out_dir -platform_dir} {
   if {![info exists option($name)]} {
@@ -96,8 +96,12 @@ proc read_file_list {list_file} {
 
 lassign [read_file_list $file_list] rtl_files include_dirs
 
-# SPS_MACROS maps the large memories to macros
+# SPS_MACROS maps the large memories to macros. Parameters of the top
+# (NAME=VALUE) give a unit at a reduced size.
 set read_args [list -top $top -define SPS_MACROS -ignore_assertions]
+foreach parameter $option(-parameters) {
+  lappend read_args -parameter $parameter
+}
 foreach dir [lsort -unique $include_dirs] {
   lappend read_args -include $dir
 }

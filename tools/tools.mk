@@ -6,6 +6,7 @@ GATESYN ?= gatesyn
 POPPY   ?= poppy
 EQCHECK ?= eqcheck
 LAYPNR  ?= laypnr
+STA     ?= sta
 
 # -----------------------------------------------------------------------------
 # Elaboration check
@@ -34,25 +35,155 @@ SYNTH_SDC     ?= syn/sps_top.sdc
 SYNTH_DIR     ?= $(BUILD)/syn/$(SYNTH_TOP)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT  ?= medium
+SYNTH_PARAMS  ?=
 
 SYNTH_ARGS = -top $(SYNTH_TOP) -file_list $(SYNTH_F) -sdc $(SYNTH_SDC) \
              -out_dir $(SYNTH_DIR) -platform_dir $(PLATFORM_DIR) \
-             -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT)
+             -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
+             -parameters "$(SYNTH_PARAMS)"
 
 define SYNTH_RECIPE
 test -d $(PLATFORM_DIR)/lib || { echo "synth: no ASAP7 platform in $(PLATFORM_DIR)"; exit 1; }
 mkdir -p $(SYNTH_DIR)
 $(GATESYN) tools/synth.tcl $(SYNTH_ARGS) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+SDC_CHECK_DIR=$(SYNTH_DIR) SDC_CHECK_TOP=$(SYNTH_TOP) SDC_CHECK_SDC=$(SYNTH_SDC) PLATFORM_DIR=$(PLATFORM_DIR) \
+  $(STA) -exit syn/sdc_check.tcl > $(SYNTH_DIR)/sdc_check.log 2>&1 || { tail -20 $(SYNTH_DIR)/sdc_check.log; exit 1; }
 $(PYTHON) syn/report.py $(SYNTH_DIR) --top $(SYNTH_TOP)
 endef
 
 # -----------------------------------------------------------------------------
-# Top-level register tests on Poppy, outside CI
+# Tests on the second simulator (Poppy), outside CI
 # -----------------------------------------------------------------------------
 
 POPPY_COCOTB = tools/poppy_cocotb.sh
+SIM2_BUILD   = $(abspath $(BUILD))/poppy
 
-.PHONY: test-poppy
-test-poppy:
-	$(POPPY_COCOTB) $(CURDIR)/$(BUILD)/poppy sps_top test_registers \
-	  $(CURDIR)/dv/tb/top:$(CURDIR)/dv/model -F $(CURDIR)/$(RTL_F)
+# Top-level test modules that pass on Poppy
+SIM2_TOP_MODULES ?= test_registers
+SIM2_SEED        = $(or $(SEED),1)
+
+.PHONY: test-sim2
+test-sim2:
+	set -e; for module in $(SIM2_TOP_MODULES); do \
+	  COCOTB_RANDOM_SEED=$(SIM2_SEED) $(POPPY_COCOTB) $(SIM2_BUILD)/$$module sps_top $$module \
+	    $(CURDIR)/dv/tb/top:$(CURDIR)/dv/model -F $(CURDIR)/$(RTL_F) --seed $(SIM2_SEED); \
+	done
+
+# -----------------------------------------------------------------------------
+# Layout, outside CI
+# -----------------------------------------------------------------------------
+
+# The full design is far above the 40,000 cells that one layout takes, so
+# every unit is laid out alone from pnr/config.mk and the synthesis SDC.
+# The egress and playout are laid out by their parts. The shaper's priority
+# queue is laid out at 64 leaves, and the regulator and scheduler around it
+# are not laid out.
+PNR_UNITS ?= sps_rx_parser sps_flow_lookup sps_merge sps_buffer_writer \
+             sps_regs sps_stats sps_time_base \
+             sps_egress_reader sps_egress_editor sps_egress_buffer sps_egress_launch \
+             sps_time_map sps_play_arbiter sps_present_plane sps_play_pick \
+             sps_play_timer sps_play_flush sps_play_issue \
+             sps_shaper_release sps_pqueue
+PNR_PARAMS_sps_pqueue ?= LEAVES=64 KEY_W=48
+PNR_PARAMS_sps_play_arbiter ?= CREDITS=2
+
+PNR_DIR   ?= $(BUILD)/pnr
+PNR_JOBS  ?= 2
+PNR_CORES ?= 2
+PNR_SDC   ?= syn/sps_top.sdc
+
+# The router's flow runs in its own make, without this one's flags. Port
+# delays follow the insertion delay of the built clock tree.
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+           POST_SYNTH_TCL=$(CURDIR)/tools/pnr_hook.tcl \
+           $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+           OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+# A unit whose synthesis misses the clock is still laid out, so the layout
+# report shows where.
+pnr-unit/%:
+	rm -rf $(addprefix $(PNR_DIR)/$*/,logs objects reports results)
+	mkdir -p $(PNR_DIR)/$*
+	-$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_DIR=$(PNR_DIR)/$*/syn \
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMS="$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/synth.txt 2>&1
+	test -s $(PNR_DIR)/$*/syn/$*.v || { tail -20 $(PNR_DIR)/$*/synth.txt; exit 1; }
+	cd $(PNR_DIR)/$* && $(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*) PNR_UNIT=$* \
+	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/syn/$*.v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  finish > flow.log 2>&1 || { tail -20 flow.log; exit 1; }
+
+define PNR_RECIPE
+status=0; \
+$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit/,$(PNR_UNITS)) || status=1; \
+$(PYTHON) pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+exit $$status
+endef
+
+# -----------------------------------------------------------------------------
+# Sign-off, outside CI
+# -----------------------------------------------------------------------------
+
+# Every routed netlist is proved against a reference of its RTL, with the
+# memories as cells compared at their pins. Only exit 0 passes.
+EQ_DIR   ?= $(BUILD)/equiv
+EQ_WALL  ?= 1800
+EQ_LIBS   = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
+              asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+              asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+              asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+              asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+              asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+              fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib \
+              fakeram7_256x32.lib fakeram7_128x64.lib fakeram7_256x256.lib \
+              fakeram7_2048x39.lib)
+
+comma := ,
+EQ_LIB_LIST = [$(subst $() $(),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
+
+# The checker refuses inputs in its working folder, so they lie in in/
+equiv-unit/%:
+	rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(EQ_DIR)/$*/in/net.v
+	$(GATESYN) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) --ignore-assertions -D SPS_MACROS \
+	  $(addprefix -G ,$(PNR_PARAMS_$*)) -o $(EQ_DIR)/$*/in/ref.v \
+	  --findings $(EQ_DIR)/$*/in/findings.txt -F $(RTL_F) > $(EQ_DIR)/$*/ref.log 2>&1 \
+	  || { tail -5 $(EQ_DIR)/$*/ref.log; exit 1; }
+	printf '%s\n' "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$*'" \
+	  "verilog_design2_top: '$*'" \
+	  "liberty_files: $(EQ_LIB_LIST)" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk_i']" \
+	  "budget_wall_s: $(EQ_WALL)" \
+	  "report_json: 'report.json'" > $(EQ_DIR)/$*/job.yaml
+	cd $$(realpath $(EQ_DIR)/$*) && $(EQCHECK) --config job.yaml > eqcheck.txt 2>&1; \
+	  status=$$?; grep -h "Verdict" eqcheck.txt | sed 's/^.*Verdict/$* verdict/' | cut -c1-120; exit $$status
+
+# The netlist of the whole design runs on Poppy with the platform's cell
+# models, from unknown state: control outputs in and after reset, then a
+# read of every register against its reset value in the model. cocotb on
+# this netlist ran at about ten cycles a minute, too slow for the register
+# tests, which wait for the initialization pass.
+GATE_DIR     ?= $(BUILD)/gate
+GATE_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GATE_MODELS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+                $(PLATFORM_DIR)/verilog/stdcell/empty.v $(wildcard syn/macros/fake*.v)
+
+.PHONY: gate
+gate:
+	test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	$(PYTHON) syn/gate_registers.py $(GATE_DIR)/registers.hex
+	cd $(GATE_DIR) && $(POPPY_SIM) $(abspath syn/sps_gate_tb.sv $(GATE_NETLIST) $(GATE_MODELS)) \
+	  --top sps_gate_tb -nospecify +registers=registers.hex > gate.log 2>&1; \
+	  status=$$?; tail -1 gate.log; exit $$status
+
+define SIGNOFF_RECIPE
+status=0; \
+$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix equiv-unit/,$(PNR_UNITS)) || status=1; \
+$(MAKE) --no-print-directory gate || status=1; \
+exit $$status
+endef
