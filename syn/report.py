@@ -146,6 +146,80 @@ def read_estimate(folder):
 
 
 # -----------------------------------------------------------------------------
+# Constraints
+# -----------------------------------------------------------------------------
+
+EXCEPTIONS = (
+    "set_false_path",
+    "set_multicycle_path",
+    "set_max_delay",
+    "set_min_delay",
+    "set_clock_groups",
+)
+UNREASONED = ("set_disable_timing", "set_case_analysis")
+
+
+def read_ports(folder):
+    path = folder / "ports.txt"
+    ports = []
+    for line in read(path).splitlines():
+        name, direction, clock = line.split()
+        ports.append((name, direction, clock == "1"))
+    return ports
+
+
+def sdc_commands(path):
+    text = read(path).replace("\\\n", " ")
+    return [line.strip() for line in text.splitlines() if line.strip() and not line.startswith("#")]
+
+
+def port_names(command):
+    names = []
+    for braced, plain in re.findall(r"\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]", command):
+        names.extend((braced or plain).split())
+    return names
+
+
+def check_constraints(folder):
+    """Every port but a clock has both a minimum and a maximum delay, and
+    every exception carries a -comment with its reason."""
+    path = folder / "constraints.sdc"
+    delays = {}
+    exceptions = 0
+    problems = []
+    for command in sdc_commands(path):
+        word = command.split()[0]
+        if word in ("set_input_delay", "set_output_delay"):
+            kind = "input" if word == "set_input_delay" else "output"
+            bounds = [bound for bound in ("min", "max") if f"-{bound}" in command.split()]
+            for name in port_names(command):
+                delays.setdefault((kind, name), set()).update(bounds or ["both"])
+        elif word in EXCEPTIONS:
+            exceptions += 1
+            if "-comment" not in command.split():
+                problems.append(f"no reason given for: {command}")
+        elif word in UNREASONED:
+            problems.append(f"exception that cannot carry a reason: {command}")
+
+    counts = {"input": 0, "output": 0}
+    for name, direction, clock in read_ports(folder):
+        if clock:
+            continue
+        kinds = {"input": ["input"], "output": ["output"], "inout": ["input", "output"]}[direction]
+        for kind in kinds:
+            bounds = delays.get((kind, name), set())
+            if not {"min", "max"} <= bounds:
+                problems.append(f"{kind} {name} lacks separate minimum and maximum delays")
+            else:
+                counts[kind] += 1
+    if problems:
+        shown = problems[:20]
+        more = f" (and {len(problems) - len(shown)} more)" if len(problems) > len(shown) else ""
+        raise ReportError(f"constraints in {path}:\n  " + "\n  ".join(shown) + more)
+    return counts["input"], counts["output"], exceptions
+
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
@@ -161,6 +235,7 @@ def main():
     units = read_units(folder)
     endpoints = read_endpoints(folder)
     estimate = read_estimate(folder)
+    inputs, outputs, exceptions = check_constraints(folder)
 
     required = UNITS.get(args.top, [])
     missing = [name for name in required if name not in units]
@@ -195,6 +270,9 @@ def main():
     print(f"  macros               {total_macros:10d}")
     print(f"  area                 {results['area']:10.1f} um2")
     print(f"  estimate, derated    {estimate[2]:10.1f} ps ({estimate[0]} to {estimate[1]})")
+    print()
+    print(f"  Constraints: {inputs} input and {outputs} output bits with separate minimum and")
+    print(f"  maximum delays, {exceptions} timing exceptions, each with its reason")
     print()
 
     header = f"  {'unit':<16} {'cells':>8} {'macros':>7} {'area um2':>10} {'slack ps':>9} {'failing':>8}"

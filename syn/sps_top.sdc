@@ -14,8 +14,16 @@ set clock_period 2083
 
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
-# Skew and jitter of the clock tree, which is not built yet
-set_clock_uncertainty 50 [get_clocks clk_i]
+# Port delays are given against a virtual copy of clk_i. The layout moves
+# it to the insertion delay of the built tree, because the logic around the
+# block is clocked from a tree of the same depth.
+create_clock -name clk_port -period $clock_period
+
+# Skew and jitter of the clock tree, which is not built yet. Hold compares
+# one edge with itself, so jitter drops out, and once the tree is built its
+# skew is timed, so 20 ps is kept for variation on the chip.
+set_clock_uncertainty -setup 50 [get_clocks {clk_i clk_port}]
+set_clock_uncertainty -hold 20 [get_clocks {clk_i clk_port}]
 
 # -----------------------------------------------------------------------------
 # Ports
@@ -30,10 +38,10 @@ set output_delay_min 20
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $input_delay_max  -clock clk_i $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk_i $data_inputs
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set_input_delay  -max $input_delay_max  -clock clk_port $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk_port $data_inputs
+set_output_delay -max $output_delay_max -clock clk_port [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_port [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
@@ -52,4 +60,5 @@ set_max_fanout 16 [current_design]
 # synchronizer, so paths from it are false. Its net is not buffered before
 # placement, and timing it here would only measure that. The synchronizer's
 # output is timed to the reset pins as recovery.
-set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni] \
+  -comment "asynchronous assertion, release through the reset synchronizer"

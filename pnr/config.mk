@@ -1,0 +1,53 @@
+# =============================================================================
+# config.mk : layout of one unit for ASAP7 at 480 MHz
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+# PNR_UNIT names the module, PNR_NETLIST its synthesized netlist
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# -----------------------------------------------------------------------------
+# Memories
+# -----------------------------------------------------------------------------
+
+PNR_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+             fakeram7_256x32 fakeram7_128x64 fakeram7_256x256 fakeram7_2048x39
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 30
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Hold is repaired with 10 ps in hand for the change from the estimate
+# before routing to the extracted layout
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
