@@ -32,7 +32,7 @@ RELEASE = [("is_cmd", 1), ("cmd", 2), ("flow", 9), ("ext_seq", 32), ("slot", 14)
 DEPART = [("flow", 9), ("ext_seq", 32), ("slot", 14), ("length", 12), ("adt", 64)]
 FREE = [("flow", 9), ("ext_seq", 32), ("slot", 14), ("word", 1), ("mask", 64), ("advance", 1)]
 ENTRY = [("flow", 9), ("class_two", 1), ("key", DUE_W + IDD_W), ("ext_seq", 32), ("slot", 14),
-         ("length", 12), ("period", 58), ("peak", 27), ("port_time", 58)]
+         ("length", 12), ("period", 58), ("peak", 27), ("frame_len", 12)]
 
 CMD_ENABLE = 1
 CMD_DISABLE = 2
@@ -109,6 +109,7 @@ class ShaperEnv:
         self.now = 0
         self.now_log = {}
         self.flows = {}
+        self.flow_order = []
         self.params = deque()
         self.param_quiet = 0
         self.commands = deque()
@@ -178,6 +179,7 @@ class ShaperEnv:
             assert int(dut.holding_o.value) == 0
         dut.rst_ni.value = 1
         self.flows = {}
+        self.flow_order = []
         self.in_edd = {}
         self.pacer = PortPacer(self.port_rate, self.overhead)
         self.commands.clear()
@@ -196,6 +198,7 @@ class ShaperEnv:
         state = self.flows.get(flow)
         if state is None or not state.enabled:
             self.flows[flow] = FlowState(shape, FlowModel(shape), Conformance(shape))
+            self.flow_order = sorted(self.flows)
 
     def enable(self, flow):
         self.commands.append((CMD_ENABLE, flow))
@@ -336,7 +339,7 @@ class ShaperEnv:
                 state.buffered = packet
                 return packet
             return None
-        flows = sorted(self.flows)
+        flows = self.flow_order
         if not flows:
             return None
         count = len(flows)
@@ -417,6 +420,8 @@ class ShaperEnv:
         frame = frame_length(packet.length, state.shape.vlan_en)
         if entry["period"] != frame * state.shape.rate_t:
             self._error(f"flow {flow} period product {entry['period']}")
+        if entry["frame_len"] != frame:
+            self._error(f"flow {flow} frame length {entry['frame_len']}, expected {frame}")
         state.buffered = None
         state.scheduled = packet
         self.entry_flow_this_cycle = flow

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+import os
 import random
 import sys
 from dataclasses import dataclass
@@ -21,6 +22,7 @@ from shaper_ref import (LAMBDA_NS, FlowShape, jitter_source, rate_value,  # noqa
                         reference_arrivals, to_rate)
 
 MTU_LENGTH = 1486            # 1500-byte frames without a tag
+LONG_RUN = os.environ.get("SPS_LONG", "") not in ("", "0")
 
 
 def report(dut, text):
@@ -73,7 +75,9 @@ async def idle_flow_delta(dut):
     env.offer(3, 500)
     await env.drain()
     for _ in range(3):
+        # Nothing is in the shaper, so time can jump over most of the gap
         env.offer(3, 500, arrival=env.now + 20000)
+        env.skip = env.now + 19900
         await env.drain()
     for packet in env.flows[3].departures[1:]:
         assert packet.eligible == packet.release
@@ -151,15 +155,16 @@ async def random_conformance(dut):
     await env.start()
     rng = env.rng
     flows = rng.sample(range(512), 24)
+    packets = 30 if LONG_RUN else 10
     for flow in flows:
         env.configure(flow, random_shape(rng))
         env.enable(flow)
-    for _ in range(30):
+    for _ in range(packets):
         for flow in flows:
             env.offer(flow, rng.randrange(40, 2049), arrival=env.now + rng.randrange(0, 30000))
     await env.drain(400000)
     total = sum(len(env.flows[f].departures) for f in flows)
-    assert total == 30 * len(flows)
+    assert total == packets * len(flows)
     env.final_checks()
 
 
@@ -340,7 +345,7 @@ async def departure_granularity(dut):
             env.steps = [rng.choice([2, 2, 2, 3]) for _ in range(997)]
         await env.start()
         flow = 40
-        for period_ns in range(31, 160, 3):
+        for period_ns in range(31, 160, 3 if LONG_RUN else 9):
             frame = 500
             shape = FlowShape(to_rate(Fraction(period_ns, 4 * frame)),
                               to_rate(Fraction(period_ns, frame) + Fraction(1, 7 * frame)),
@@ -371,7 +376,7 @@ async def long_run_rate(dut):
     frame = 1500
     for index, rate in enumerate(RATES):
         flow = 100 + index
-        count = {1_000_000: 300, 10_000_000: 3000}.get(rate, 600)
+        count = {1_000_000: 300, 10_000_000: 3000}.get(rate, 600) if LONG_RUN else 100
         shape = shape_for(rate, frame, tau)
         await lateness_of(env, flow, shape, frame, count, skip=True)
         model = env.flows[flow].model
@@ -441,6 +446,7 @@ REF_FRAME = 488
 REF_OUTPUT = (Fraction(20), Fraction("86.2323"), Fraction(800))
 REF_INPUT = (Fraction(3), Fraction("86.2323"), Fraction(1600))
 REF_RATIO = 0.99
+REF_PACKETS = 30 if LONG_RUN else 8
 # Measured delays may exceed the slotted bound because each packet time can
 # stretch by the 2 ns step of now, and a packet becomes visible to extraction
 # up to 33 ns after its entry.
@@ -500,7 +506,7 @@ async def reference_setup(dut):
         env.configure(flow, shapes[flow])
         env.enable(flow)
         start = Fraction(rng.randrange(0, 400))
-        for slot in reference_arrivals(*REF_INPUT, 30, REF_RATIO, rng, start):
+        for slot in reference_arrivals(*REF_INPUT, REF_PACKETS, REF_RATIO, rng, start):
             env.offer(flow, REF_FRAME - 14, arrival=base + slot * SLOT_NS)
     await env.drain(400000)
 

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+import os
 import random
 import sys
 from collections import deque
@@ -30,6 +31,7 @@ from shaper_env import DEPART, FLOW_PARAMS, FREE, GLOBAL_CFG, RELEASE, pack, unp
 ONE = 1 << RATE_FRAC
 REALISTIC_STEPS = [2] * 11 + [3]
 GRANULARITY_NS = 33
+LONG_RUN = os.environ.get("SPS_LONG", "") not in ("", "0")
 
 
 def rate(ns_per_byte):
@@ -115,6 +117,7 @@ class CycleEnv:
         self.quiet = 0
         self.turn = 0
         self.playout_delay = (1, 6)
+        self.after_departure = 0.0
         self.avoid_window = False
         self.skip_idle = False
         self.ready = 1
@@ -379,6 +382,10 @@ class CycleEnv:
             source = self.sources[seen.depart[0]]
             source.scheduled = False
             source.departed_seen = self.cycle
+            # A pending release moved to just after the departure
+            if (source.credit_at is not None and source.credit_at > self.cycle
+                    and self.rng.random() < self.after_departure):
+                source.credit_at = self.cycle + self.rng.randint(1, 14)
         # The egress keeps ready high until it accepts, so a shown departure
         # is accepted in this cycle and ready may fall in the next
         if seen.depart is not None and self.rng.random() < self.stall_rate:
@@ -711,6 +718,40 @@ async def backlogged_flow_spacing(dut):
     assert set(spacing) == {15}
 
 
+@cocotb.test()
+async def release_after_timer_entry(dut):
+    """A release tested just after a timer entry, behind a release that waits for G."""
+    env = await started(dut, seed=52, steps=[2])
+    offsets = range(-3, 4)
+    flows = {}
+    for index in range(len(offsets)):
+        flows[100 + 3 * index] = shaping(1000, 1000, 0)
+        flows[101 + 3 * index] = shaping(100 * 1000, 1000, 0)
+        flows[102 + 3 * index] = shaping(1000, 1000, 100000)
+    await setup_flows(env, flows)
+    for index, offset in enumerate(offsets):
+        timed, waiting, fresh = 100 + 3 * index, 101 + 3 * index, 102 + 3 * index
+        env.release_at(env.cycle + 2, timed, 986)
+        env.release_at(env.cycle + 3, waiting, 986)
+        await env.drain()
+
+        # The timed flow's next packet enters from the timer near the first
+        # cycle with now >= G, and the waiting flow's next one fails its test
+        # there
+        env.release_at(env.cycle + 1, timed, 986)
+        g = env.model.flows[timed].g
+        timer_cycle = env.cycle + (g - env.now) // 2
+        env.release_at(timer_cycle - 10 + offset, waiting, 986)
+        env.release_at(timer_cycle - 9 + offset, fresh, 986)
+        await env.run(timer_cycle + 30 - env.cycle)
+        env.disable(waiting)
+        await env.drain()
+        timer_entry = env.flow_departures(timed)[-1].entry
+        fresh_entry = env.flow_departures(fresh)[-1].entry
+        report(dut, f"timer entry in cycle {timer_entry.cycle}, fresh release tested in "
+                    f"{timer_cycle + 1 + offset}, entered in {fresh_entry.cycle}")
+
+
 # =============================================================================
 # Traffic
 # =============================================================================
@@ -759,19 +800,22 @@ async def random_run(dut, seed, flows=24, packets=30, stall_rate=0.2, free_rate=
 @cocotb.test()
 async def random_traffic_1(dut):
     """Random flows, lengths and arrivals with egress and FREE backpressure."""
-    await random_run(dut, 41)
+    await random_run(dut, 41, packets=30 if LONG_RUN else 10)
 
 
 @cocotb.test()
 async def random_traffic_2(dut):
     """Random traffic across the 48-bit wrap of the time keys."""
-    await random_run(dut, 42, now=(1 << 48) - 300_000)
+    # Arrivals spread over 40 us, so the run crosses the wrap
+    env = await random_run(dut, 42, packets=30 if LONG_RUN else 10, now=(1 << 48) - 30_000)
+    assert env.now > 1 << 48, "the run ended before the wrap"
 
 
 @cocotb.test()
 async def random_traffic_3(dut):
     """Random traffic of many flows without egress stalls."""
-    await random_run(dut, 43, flows=64, packets=10, stall_rate=0.0, free_rate=1.0)
+    await random_run(dut, 43, flows=64, packets=10 if LONG_RUN else 4, stall_rate=0.0,
+                     free_rate=1.0)
 
 
 @cocotb.test()
@@ -816,6 +860,113 @@ async def disable_under_traffic(dut):
     assert sorted(env.seen_done) == sorted(chosen[:6])
     assert len(env.seen_frees) >= 3
     report(dut, f"{len(env.seen_frees)} buffered packets freed by disables")
+
+
+# =============================================================================
+# Mixed random traffic
+# =============================================================================
+
+PORT_CHOICES = [(Fraction(1, 8), 24), (Fraction(1, 16), 20), (Fraction(1, 12), 0),
+                (Fraction(3, 16), 8), (Fraction(1, 4), 24)]
+RELEASE_OFFSETS = range(-10, 16)
+ROUND_NS = 6000
+
+
+def mixed_flows(rng, count):
+    """Half of equal rates, a quarter of small even TAU for tied due dates, a quarter random."""
+    chosen = rng.sample(range(512), count)
+    shared = (rng.randrange(300, 2000), rng.randrange(200, 1400), rng.choice([40, 300, 5000]))
+    flows = {}
+    for index, flow in enumerate(chosen):
+        klass = rng.randrange(2)
+        if index % 2 == 0:
+            period, frame, tau = shared
+            flows[flow] = shaping(period, frame, tau, class_two=klass)
+        elif index % 4 == 1:
+            # An idle flow enters at due = ET + TAU, so entries a cycle apart can tie
+            flows[flow] = shaping(rng.randrange(1000, 2500), 1000, 2 * rng.randrange(7),
+                                  class_two=klass, vlan_en=rng.randrange(2))
+        else:
+            flows[flow] = random_params(rng, class_two=klass)
+    return flows
+
+
+def release_offsets(env):
+    """Release cycle of each packet less the extraction cycle of the flow's previous packet."""
+    extracted = {(d.flow, d.ext_seq): d.extract_cycle for d in env.model.departures}
+    offsets = []
+    for cycle, inputs in enumerate(env.inputs):
+        release = inputs.release
+        if isinstance(release, Release):
+            previous = extracted.get((release.flow, release.ext_seq - 1))
+            if previous is not None:
+                offsets.append(cycle - previous)
+    return offsets
+
+
+def tied_due_dates(env):
+    """Pairs of one class whose equal due dates sat in the scheduler together."""
+    stays = {}
+    for departure in env.model.departures:
+        entry = departure.entry
+        key = (entry.class_two, entry.due)
+        stays.setdefault(key, []).append((entry.cycle, departure.extract_cycle))
+    pairs = 0
+    for spans in stays.values():
+        spans.sort()
+        for index, (_, leave) in enumerate(spans):
+            pairs += sum(1 for enter, _ in spans[index + 1:] if enter < leave)
+    return pairs
+
+
+@cocotb.test()
+async def random_mixed(dut):
+    """Both classes, equal and tied rates, releases all around the loop, port changes."""
+    rounds = 40 if LONG_RUN else 16
+    env = CycleEnv(dut, seed=51, port_rate=rate(Fraction(1, 8)), overhead=24)
+    env.playout_delay = (1, 26)
+    env.after_departure = 0.5
+    env.stall_rate = 0.05
+    env.free_ready_rate = 0.8
+    await env.start()
+    rng = env.rng
+    flows = mixed_flows(rng, 30)
+    await setup_flows(env, flows)
+
+    # Equal rates are backlogged, so their releases follow the credits and fall
+    # all around the departure loop. Tied flows arrive together once a round.
+    group = {flow: (0, 1, 0, 2)[index % 4] for index, flow in enumerate(flows)}
+    start = env.now
+    offered = 0
+    for round_index in range(rounds):
+        burst = start + ROUND_NS * (round_index + 1)
+        for flow in flows:
+            arrival = (start, burst, burst - rng.randrange(ROUND_NS))[group[flow]]
+            for _ in range(2 if group[flow] == 0 else 1):
+                env.offer(flow, rng.randrange(40, 1500), arrival=arrival)
+                offered += 1
+
+    # PORT_RATE and PORT_OVERHEAD writes while traffic runs
+    writes = 0
+    while env.busy():
+        await env.run(rng.randrange(150, 700))
+        port_rate, overhead = rng.choice(PORT_CHOICES)
+        env.set_port(port_rate=rate(port_rate), overhead=overhead)
+        writes += 1
+    await env.drain()
+
+    assert len(env.departures) == offered
+    classes = {d.entry.class_two for d in env.departures}
+    offsets = release_offsets(env)
+    missing = [offset for offset in RELEASE_OFFSETS if offset not in offsets]
+    pairs = tied_due_dates(env)
+    report(dut, f"{len(env.departures)} departures of classes {sorted(classes)}, "
+                f"{pairs} tied due dates in the scheduler, {writes} port writes, "
+                f"releases {min(offsets)} to {max(offsets)} cycles after the previous "
+                f"extraction (missing {missing}), entries by path {entry_paths(env)}")
+    assert classes == {0, 1}
+    assert pairs > 0, "no equal due dates met in the scheduler"
+    assert not missing, f"no release {missing} cycles after the previous extraction"
 
 
 # =============================================================================
@@ -898,7 +1049,7 @@ async def timer_granularity(dut):
             env.steps = [rng.choice([2, 2, 2, 3]) for _ in range(997)]
         await env.start(clock=pattern == "realistic")
         flow = 40
-        for period in range(31, 160, 3):
+        for period in range(31, 160, 3 if LONG_RUN else 9):
             params = shaping(Fraction(period) + Fraction(1, 7), 500, 60, peak=Fraction(1, 4))
             departures = await lone_flow(env, flow, params, 500, 12, skip=False)
             for departure in departures[1:]:
@@ -914,36 +1065,77 @@ async def timer_granularity(dut):
 
 
 RATES = [1_000_000, 10_000_000, 100_000_000, 1_000_000_000, 10_000_000_000, 100_000_000_000]
+TARGET_PPM = Fraction(1, 100)
+RATE_FRAME = 1250
+RATE_TAU = 34
+RATE_FILE = "long_run_rate.txt"
+
+
+def rate_text(bits):
+    for scale, unit in ((10**9, "Gb/s"), (10**6, "Mb/s")):
+        if bits >= scale:
+            return f"{bits // scale} {unit}"
+    return f"{bits} b/s"
+
+
+def ppm(value):
+    return float(value * 10**6)
+
+
+def schedule_band(departures, period):
+    """Departure less the exact schedule from the first departure, over each half of the run."""
+    first = departures[0].adt
+    offsets = [d.adt - first - index * period for index, d in enumerate(departures)]
+    half = len(offsets) // 2
+    return [(min(part), max(part)) for part in (offsets[:half], offsets[half:])]
 
 
 @cocotb.test()
 async def long_run_rate(dut):
-    """A lone backlogged flow holds the configured rate at 1 Mb/s to 100 Gb/s."""
+    """A lone backlogged flow keeps a fixed offset to its exact schedule, 1 Mb/s to 100 Gb/s."""
+    count = 2000 if LONG_RUN else 200
     env = await started(dut, seed=48, port_rate=rate(Fraction(1, 32)), overhead=24)
-    tau = 34
-    frame = 1500
+    lines = [f"Long-run rate of one uncontended flow, {RATE_FRAME}-byte frames, TAU {RATE_TAU} ns",
+             f"{'Rate':<10} {'Departures':>10} {'Span (s)':>12} {'Band (ns)':>24} "
+             f"{'Drift (ppm)':>12} {'Resolution (ppm)':>17} {'14.32 error (ppm)':>18}"]
+    failures = []
     for index, bits in enumerate(RATES):
         flow = 100 + index
-        count = {1_000_000: 600}.get(bits, 400)
-        params = FlowParams(rate_x=rate_for_bps(bits * 4), rate_t=rate_for_bps(bits), tau=tau,
-                            nominal_len=frame)
-        departures = await lone_flow(env, flow, params, frame, count)
-        settled = departures[2:]
-        span = settled[-1].adt - settled[0].adt
-        owed = Fraction((len(settled) - 1) * frame * params.rate_t, ONE)
-        measured = owed / span - 1
-        requested = Fraction(8_000_000_000, bits)
-        quantization = requested / Fraction(params.rate_t, ONE) - 1
-        resolution = Fraction(tau + GRANULARITY_NS) / owed
-        resets = sum(d.tdt_reset for d in departures[1:])
-        report(dut, f"{bits / 1e6:>9.0f} Mb/s: {len(departures)} departures over "
-                    f"{span / 1e9:.6f} s, rate against RATE_T {float(measured) * 1e6:+.6f} ppm "
-                    f"(resolved to {float(resolution) * 1e6:.6f} ppm), RATE_T against the "
-                    f"request {float(quantization) * 1e6:+.6f} ppm, TDT resets {resets}")
-        assert resets == 0
-        assert abs(quantization) < Fraction(1, 10**8)
-        assert abs(measured) <= resolution
-        if resolution < Fraction(1, 10**8):
-            assert abs(measured + quantization) < Fraction(1, 10**8)
+        params = FlowParams(rate_x=rate_for_bps(bits * 4), rate_t=rate_for_bps(bits),
+                            tau=RATE_TAU, nominal_len=RATE_FRAME)
+        departures = await lone_flow(env, flow, params, RATE_FRAME, count)
         env.disable(flow)
         await env.run(40)
+
+        # The first departure starts the recursion, so the schedule starts at the second
+        settled = departures[1:]
+        requested = Fraction(8_000_000_000, bits)
+        configured = Fraction(params.rate_t, ONE)
+        period = RATE_FRAME * configured
+        span = settled[-1].adt - settled[0].adt
+        (low_first, high_first), (low_second, high_second) = schedule_band(settled, period)
+        half_time = (len(settled) // 2) * period
+        drift = (low_second + high_second - low_first - high_first) / 2 / half_time
+        # Departures fall on whole ns, so a smaller shift of the band cannot show
+        resolution = 1 / half_time
+        quantization = requested / configured - 1
+        resets = sum(d.tdt_reset for d in settled)
+        low, high = min(low_first, low_second), max(high_first, high_second)
+        lines.append(f"{rate_text(bits):<10} {len(settled):>10} {span / 1e9:>12.6f} "
+                     f"{f'{float(low):+.6f} to {float(high):+.6f}':>24} "
+                     f"{ppm(drift):>+12.6f} {ppm(resolution):>17.6f} {ppm(quantization):>+18.6f}")
+        report(dut, f"{rate_text(bits)}: band {float(low_first):+.6f} to {float(high_first):+.6f} "
+                    f"ns, then {float(low_second):+.6f} to {float(high_second):+.6f} ns, drift "
+                    f"{ppm(drift):+.6f} ppm over {span / 1e9:.6f} s, 14.32 error "
+                    f"{ppm(quantization):+.6f} ppm, TDT resets {resets}")
+        if resets:
+            failures.append(f"{rate_text(bits)}: {resets} TDT resets")
+        if high - low >= GRANULARITY_NS:
+            failures.append(f"{rate_text(bits)}: band {float(high - low):.3f} ns wide")
+        if abs(drift) > TARGET_PPM / 10**6:
+            failures.append(f"{rate_text(bits)}: drift {ppm(drift):+.6f} ppm")
+        if abs(quantization) > TARGET_PPM / 10**6:
+            failures.append(f"{rate_text(bits)}: 14.32 error {ppm(quantization):+.6f} ppm")
+
+    Path(RATE_FILE).write_text("\n".join(lines) + "\n")
+    assert not failures, "; ".join(failures)

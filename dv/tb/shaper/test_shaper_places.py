@@ -8,6 +8,8 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
+import sim_options
+
 TB_DIR = Path(__file__).resolve().parent
 ROOT = TB_DIR.parents[2]
 BUILD_DIR = Path(os.environ.get("SHAPER_BUILD_DIR", ROOT / "build" / "shaper"))
@@ -24,20 +26,24 @@ SOURCES = [
     "rtl/shaper/sps_regulator.sv",
     "rtl/shaper/sps_scheduler.sv",
     "rtl/shaper/sps_shaper.sv",
+    "formal/sps_fifo_sva.sv",
+    "formal/sps_ram_fifo_sva.sv",
+    "formal/sps_pqueue_ref.sv",
+    "formal/sps_pqueue_sva.sv",
 ]
 
 
 def test_shaper_places():
     sys.path.insert(0, str(TB_DIR))
-    build_dir = BUILD_DIR / "places"
+    # The build of the other shaper tests is shared
+    build_dir = BUILD_DIR / "shaper"
     runner = get_runner("verilator")
     runner.build(
         sources=[ROOT / source for source in SOURCES],
         includes=[ROOT / "rtl" / "common"],
         hdl_toplevel="sps_shaper",
         build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2",
-                    "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=sim_options.build_args("-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2"),
         timescale=("1ns", "1ps"),
     )
     runner.test(
@@ -45,6 +51,6 @@ def test_shaper_places():
         test_module="tb_shaper_places",
         build_dir=build_dir,
         test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2"],
-        seed=1,
+        plusargs=sim_options.plusargs("shaper_places"),
+        seed=sim_options.seed(),
     )

@@ -9,6 +9,8 @@ from pathlib import Path
 import pytest
 from cocotb_tools.runner import get_runner
 
+import sim_options
+
 TB_DIR = Path(__file__).resolve().parent
 ROOT = TB_DIR.parents[2]
 BUILD_DIR = Path(os.environ.get("SHAPER_BUILD_DIR", ROOT / "build" / "shaper"))
@@ -16,6 +18,8 @@ BUILD_DIR = Path(os.environ.get("SHAPER_BUILD_DIR", ROOT / "build" / "shaper"))
 PQUEUE_SOURCES = [
     "rtl/common/sps_ram_1r1w.sv",
     "rtl/shaper/sps_pqueue.sv",
+    "formal/sps_pqueue_ref.sv",
+    "formal/sps_pqueue_sva.sv",
 ]
 
 SHAPER_SOURCES = [
@@ -30,10 +34,13 @@ SHAPER_SOURCES = [
     "rtl/shaper/sps_regulator.sv",
     "rtl/shaper/sps_scheduler.sv",
     "rtl/shaper/sps_shaper.sv",
+    "formal/sps_fifo_sva.sv",
+    "formal/sps_ram_fifo_sva.sv",
+    "formal/sps_pqueue_ref.sv",
+    "formal/sps_pqueue_sva.sv",
 ]
 
-BUILD_ARGS = ["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2",
-              "--x-assign", "unique", "--x-initial", "unique"]
+BUILD_ARGS = sim_options.build_args("-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2")
 
 
 def _check(results):
@@ -60,14 +67,21 @@ def _run(top, sources, module, build_dir, parameters=None, env=None, test_filter
         test_dir=build_dir,
         testcase=os.environ.get("SHAPER_TESTCASE") or None,
         test_filter=None if os.environ.get("SHAPER_TESTCASE") else test_filter,
-        plusargs=[os.environ.get("SHAPER_RAND_RESET", "+verilator+rand+reset+2")],
+        plusargs=sim_options.plusargs(f"shaper_{module}", *os.environ.get("SHAPER_RAND_RESET", "").split()),
         extra_env=env or {},
-        seed=1,
+        seed=sim_options.seed(),
     )
     _check(Path(results))
 
 
-@pytest.mark.parametrize("leaves,key_w", [(512, 48), (64, 81)])
+# CI runs the size of the regulator timer. The wide EDD key at a small size
+# runs with the long runs.
+LONG_RUN = os.environ.get("SPS_LONG", "") not in ("", "0")
+PQUEUE_POINTS = [(512, 48), pytest.param(64, 81, marks=pytest.mark.skipif(
+    not LONG_RUN, reason="long run, set SPS_LONG=1"))]
+
+
+@pytest.mark.parametrize("leaves,key_w", PQUEUE_POINTS)
 def test_pqueue(leaves, key_w):
     _run("sps_pqueue", PQUEUE_SOURCES, "tb_pqueue", BUILD_DIR / f"pqueue_{leaves}_{key_w}",
          parameters={"LEAVES": leaves, "KEY_W": key_w},
@@ -78,9 +92,11 @@ def test_shaper():
     _run("sps_shaper", SHAPER_SOURCES, "tb_shaper", BUILD_DIR / "shaper")
 
 
-# Cycle tests listed in the known issues run as nodes of their own, so that
-# the list names them without hiding a failure of the others.
-CYCLE_OWN_NODES = ["release_after_departure", "port_rate_change"]
+# Cycle tests that have failed before, and the long random case, run as nodes
+# of their own, so that a failure is reported alone and the known issues can
+# name it without hiding a failure of the others.
+CYCLE_OWN_NODES = ["release_after_departure", "port_rate_change", "random_mixed",
+                   "release_after_timer_entry"]
 
 
 @pytest.mark.parametrize("case", ["agreement"] + CYCLE_OWN_NODES)
