@@ -11,7 +11,8 @@ include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants synth formal model clean
+.PHONY: all lint lint-verilator lint-slang elab test test-long coverage mutants synth formal \
+        model clean
 
 all: lint elab test
 
@@ -39,27 +40,66 @@ elab:
 # -----------------------------------------------------------------------------
 
 # Each folder runs as its own pytest session, so the Verilator builds of the
-# units overlap; TEST_JOBS sets how many run at once.
+# units overlap; TEST_JOBS sets how many run at once. The longest start first.
+NPROC      := $(shell nproc)
 TEST_JOBS  ?= 4
-TEST_SUITES := model tests tb/ingress tb/merge tb/playout tb/time_map \
-               tb/shaper tb/egress tb/regs tb/top
+TEST_SUITES := tb/top tb/shaper tb/merge tb/playout tb/regs tb/ingress tb/egress \
+               tb/time_map model tests
+
+# Every testbench starts from a random initial state on a fixed seed, its
+# runner's own unless SEED is given
+ifdef SEED
+export SEED
+endif
+
+# Coverage is collected by the test runs when COVERAGE=1, or when the
+# coverage target is among the goals
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COVERAGE ?= 1
+endif
+COVERAGE ?= 0
+
+BUILD_ABS := $(abspath $(BUILD))
+
+# cocotb takes COVERAGE as a request for Python coverage, so the runs see
+# SPS_COVERAGE instead
+export SPS_COVERAGE     := $(COVERAGE)
+export SPS_BUILD_DIR    ?= $(BUILD_ABS)
+export SHAPER_BUILD_DIR ?= $(BUILD_ABS)/shaper
+export MERGE_BUILD_DIR  ?= $(BUILD_ABS)/merge
+export COVERAGE_DIR     ?= $(BUILD_ABS)/coverage
 
 test:
+	@echo "test: seed $(or $(SEED),default), coverage $(if $(filter 1,$(COVERAGE)),on,off)"
+	$(if $(filter 1,$(COVERAGE)),rm -rf $(COVERAGE_DIR))
 	$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -O $(addprefix test/,$(TEST_SUITES))
 
 test/%:
-	$(PYTHON) -m pytest -q dv/$*
+	env -u COVERAGE $(PYTHON) -m pytest -q dv/$*
 
-# The line-rate measurement runs with the top-level suite
-test/tb/top: export SPS_LONG = 1
+# The same suites with the longer variants of the tests that have them
+test-long:
+	$(MAKE) --no-print-directory test SPS_LONG=1 COVERAGE=0
 
-# One-line faults of the table in dv/mutants, each against its unit's tests.
-# The merge, playout and register shares stay out until each of their faults
-# is caught (see the README's known issues).
-MUTANT_UNITS ?= ingress shaper egress
+# -----------------------------------------------------------------------------
+# Coverage of the test runs
+# -----------------------------------------------------------------------------
+
+coverage:
+	$(PYTHON) scripts/coverage.py $(COVERAGE_DIR)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+
+# One-line faults of the table in dv/mutants, each against the test named in
+# its row. Every unit's share runs.
+MUTANT_UNITS ?= ingress merge playout shaper egress regs
+MUTANT_JOBS  ?= $(NPROC)
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --units $(MUTANT_UNITS)
+	MUTANT_BUILD_DIR=$(BUILD_ABS)/mutants $(PYTHON) scripts/mutants.py run \
+	  --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -68,12 +108,21 @@ mutants:
 synth:
 	$(SYNTH_RECIPE)
 
+# Layout of each unit, then sign-off: equivalence of every routed netlist
+# and the gate-level register test, outside CI
+.PHONY: pnr signoff
+pnr:
+	$(PNR_RECIPE)
+
+signoff:
+	$(SIGNOFF_RECIPE)
+
 # -----------------------------------------------------------------------------
-# Formal proofs, outside CI
+# Formal proofs
 # -----------------------------------------------------------------------------
 
 formal:
-	$(MAKE) -C formal -k -j8
+	$(MAKE) -C formal -k -j$(NPROC) BUILD=$(BUILD_ABS)/formal
 
 # -----------------------------------------------------------------------------
 # Protocol models

@@ -1,12 +1,24 @@
 # =============================================================================
-# conftest.py : known issues marked as expected failures
+# conftest.py : shared options and known issues as expected failures
 # =============================================================================
 
+import sys
 from pathlib import Path
 
 import pytest
 
-KNOWN_ISSUES = Path(__file__).parent / "known_issues.txt"
+HERE = Path(__file__).resolve().parent
+KNOWN_ISSUES = HERE / "known_issues.txt"
+
+if str(HERE) not in sys.path:
+    sys.path.insert(0, str(HERE))
+
+import sim_options  # noqa: E402
+
+
+def pytest_report_header(config):
+    coverage = "on" if sim_options.coverage_enabled() else "off"
+    return f"random initial state seed {sim_options.seed()}, coverage {coverage}"
 
 
 def _load_known_issues():

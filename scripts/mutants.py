@@ -7,7 +7,9 @@
 draw   picks lines with shuf from a fixed random source and appends rows to
        the table; rows already drawn are kept, so a later draw only adds.
 run    applies each fault to a copy of the tree and runs the test named in
-       its row there; a build error or a time-out is not a kill.
+       its row there; a build error or a time-out is not a kill. A line that
+       moved is followed by its text, and a row whose line is gone or that no
+       longer builds fails until it leaves the table.
 """
 
 import argparse
@@ -17,13 +19,19 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-BUILD = ROOT / "build" / "mutants"
+BUILD = Path(os.environ.get("MUTANT_BUILD_DIR", ROOT / "build" / "mutants")).resolve()
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# A mutant runs in a copy of these, with its own build folders
+COPIED = ["rtl", "dv", "formal", "pytest.ini"]
+SCRUBBED_ENV = {"COVERAGE", "SPS_COVERAGE", "COVERAGE_DIR", "SPS_BUILD_TAG", "COCOTB_TEST_FILTER",
+                "TESTCASE", "MERGE_TESTCASE", "SHAPER_TESTCASE", "SPS_LONG"}
 
 # -----------------------------------------------------------------------------
 # Units and the test that exercises each
@@ -173,20 +181,28 @@ def draw(args):
 # Run
 # -----------------------------------------------------------------------------
 
+def locate(lines, row):
+    """Index of the row's line, following it where it moved."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    # A moved line is taken at the copy of its text nearest its old place
+    moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not moved:
+        return None
+    return min(moved, key=lambda number: (abs(number - index), number))
+
+
 def apply(row, copy):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # A line that moved is followed when its text is unique in the file
-        moved = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(moved) != 1:
-            return False
-        index = moved[0]
+    index = locate(lines, row)
+    if index is None:
+        return None
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return index + 1
 
 
 def builds(copy):
@@ -198,40 +214,113 @@ def builds(copy):
     return result.returncode == 0
 
 
+def test_command(row):
+    """Pytest arguments and environment of a row's test column.
+
+    An entry is a pytest path or node id, optionally followed by @ and the
+    names of cocotb tests, separated by commas, that the run is limited to.
+    """
+    targets, names = [], []
+    for entry in row["test"].split():
+        target, _, cocotb_names = entry.partition("@")
+        targets.append(target)
+        names += [name for name in cocotb_names.split(",") if name]
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in SCRUBBED_ENV and not key.endswith("_BUILD_DIR")}
+    if names:
+        environment["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(map(re.escape, names)) + r")$"
+    return targets, environment
+
+
 def run_one(row, timeout):
     """Apply one fault to a copy of the tree and run its test there."""
+    start = time.monotonic()
+    verdict, line = run_copy(row, timeout)
+    return verdict, line, time.monotonic() - start
+
+
+def run_copy(row, timeout):
     copy = BUILD / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(
-        ".git", "build", "__pycache__", "sim_build"))
-    if not apply(row, copy):
-        return "line gone"
+    copy.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns(
+                "__pycache__", "sim_build", "*.pyc"))
+        else:
+            shutil.copy2(source, copy / name)
+    line = apply(row, copy)
+    if line is None:
+        return "line gone", None
     if not builds(copy):
-        return "no build"
+        return "no build", line
+    targets, environment = test_command(row)
     try:
         result = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", *row["test"].split()],
-            cwd=copy, capture_output=True, text=True, timeout=timeout)
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *targets],
+            cwd=copy, env=environment, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "time-out"
+        return "time-out", line
     (copy / "pytest.log").write_text(result.stdout + result.stderr)
-    return "killed" if result.returncode == 1 else (
-        "survived" if result.returncode == 0 else "error")
+    if result.returncode == 1:
+        verdict = "killed"
+    elif result.returncode == 0:
+        verdict = "survived"
+    else:
+        verdict = "error"
+    if verdict != "error":
+        shutil.rmtree(copy / "build", ignore_errors=True)
+    return verdict, line
+
+
+def read_waivers():
+    """Survivors waived by an equivalence proof: id, proof script, reason."""
+    waivers = {}
+    if WAIVERS.exists():
+        for text in WAIVERS.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                mutant, script, _ = text.split(None, 2)
+                waivers[mutant] = script
+    return waivers
+
+
+def proved(mutant, script):
+    """A waived survivor passes only when its proof passes now."""
+    result = subprocess.run(["bash", str(ROOT / script), str(BUILD / "equiv")],
+                            cwd=ROOT, capture_output=True, text=True)
+    (BUILD / f"{mutant}-proof.log").write_text(result.stdout + result.stderr)
+    return "equivalent" if result.returncode == 0 else "survived, proof failed"
 
 
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table()
-            if not args.units or row["unit"] in args.units]
+            if (not args.units or row["unit"] in args.units)
+            and (not args.ids or row["id"] in args.ids)]
+    if not rows:
+        print("no mutant selected")
+        return 1
+    def run_and_show(row):
+        result = run_one(row, args.timeout)
+        print(f"{row['id']} {result[0]} after {result[2]:.0f} s", flush=True)
+        return result
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.timeout), rows))
-    waived = {line.split()[0] for line in WAIVERS.read_text().splitlines()
-              if line.strip() and not line.startswith("#")} if WAIVERS.exists() else set()
+        verdicts = list(pool.map(run_and_show, rows))
+    waivers = read_waivers()
     failures = 0
-    for row, verdict in zip(rows, verdicts):
-        ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
-        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{verdict}"
-              + ("" if ok else "\tFAIL"))
+    for row, (verdict, line, seconds) in zip(rows, verdicts):
+        if verdict == "survived" and row["id"] in waivers:
+            verdict = proved(row["id"], waivers[row["id"]])
+        ok = verdict in ("killed", "equivalent")
+        place = row["line"] if line in (None, int(row["line"])) else f"{row['line']}->{line}"
+        note = ""
+        if verdict in ("line gone", "no build"):
+            note = "\tFAIL, the row leaves the table"
+        elif not ok:
+            note = "\tFAIL"
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{place}\t{seconds:4.0f} s\t{verdict}{note}")
         if not ok:
             failures += 1
     print(f"{len(rows) - failures} passed, {failures} failed")
@@ -247,7 +336,8 @@ def main():
     p_draw.add_argument("--units", nargs="+", default=list(UNITS))
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="*", default=[])
-    p_run.add_argument("--timeout", type=int, default=900)
+    p_run.add_argument("--ids", nargs="*", default=[])
+    p_run.add_argument("--timeout", type=int, default=600)
     p_run.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":

@@ -11,6 +11,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiRamRead, AxiReadBus, AxiStreamBus, AxiStreamSink
@@ -25,6 +26,11 @@ from scapy.packet import Raw
 # =============================================================================
 
 CLOCK_PS = 2083
+
+# Every test fails after this many cycles, so that a wait for the design
+# that never ends is a failure and not a hang
+WATCHDOG_CYCLES = 2_000_000
+WATCHDOG_PS = WATCHDOG_CYCLES * CLOCK_PS
 READ_LATENCY_NS = 500
 MEMORY_BYTES = 1 << 26
 BUF_BASE = 0x0000_5A3C_0200_0800
@@ -153,6 +159,11 @@ class Packet:
 class Tb:
     def __init__(self, dut, seed=1):
         self.dut = dut
+
+        # Clock low and reset asserted before the first evaluation, so that
+        # no clock edge is seen outside reset from the random initial state
+        dut.clk.set(Immediate(0))
+        dut.rst_n.set(Immediate(0))
         self.rng = random.Random(seed + 1000 * (int(os.environ.get("SEED", "1")) - 1))
         self.log = dut._log
         self.flows = {}
@@ -538,7 +549,7 @@ def edge_lengths():
 # Tests
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_rewrite_random(dut):
     """Random lengths, flows and tagging under a random tready"""
     tb = Tb(dut, seed=11)
@@ -574,7 +585,7 @@ def carrying_id(params, tos, length, ttl):
     raise AssertionError("no IP ID makes the fold carry")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_checksum_carries(dut):
     """IPv4 header sums whose end-around carry itself carries"""
     tb = Tb(dut, seed=13)
@@ -589,7 +600,7 @@ async def test_checksum_carries(dut):
     await tb.run_and_check(packets)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_edge_lengths(dut):
     """Every length around the beat and header boundaries, tagged and untagged"""
     tb = Tb(dut, seed=12)
@@ -608,7 +619,7 @@ async def test_edge_lengths(dut):
     await tb.run_and_check(packets)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_param_update(dut):
     """Parameters of an idle flow rewritten while other flows transmit"""
     tb = Tb(dut, seed=22)
@@ -631,7 +642,7 @@ async def test_param_update(dut):
     await tb.run_and_check(packets)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_fast_memory(dut):
     """Read data in the cycles right after the address, back to back"""
     tb = Tb(dut, seed=23)
@@ -647,7 +658,7 @@ async def test_fast_memory(dut):
     await tb.run_and_check(packets)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_outstanding_reads(dut):
     """Short packets reach 64 reads in flight against 500 ns memory latency"""
     tb = Tb(dut, seed=13)
@@ -663,7 +674,7 @@ async def test_outstanding_reads(dut):
     assert tb.max_outstanding == MAX_READS
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_departure_rate(dut):
     """128-byte frames offered every four cycles are all taken in time"""
     tb = Tb(dut, seed=14)
@@ -682,7 +693,7 @@ async def test_departure_rate(dut):
     assert max(frame_gaps) <= 4, "transmit fell behind"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_read_errors(dut):
     """Errored bursts are dropped, freed and reported, and traffic goes on"""
     tb = Tb(dut, seed=15)
@@ -704,7 +715,7 @@ async def test_read_errors(dut):
     assert tb.read_errors == 40
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_free_backpressure(dut):
     """FREE held back: rready falls only with the FREE queue full, nothing is lost"""
     tb = Tb(dut, seed=16)
@@ -731,7 +742,7 @@ async def test_free_backpressure(dut):
     assert tb.rready_low_cycles > 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_launch_hold(dut):
     """With the hold on, every packet leaves in the first cycle of its launch time"""
     tb = Tb(dut, seed=17)
@@ -761,7 +772,7 @@ async def test_launch_hold(dut):
     assert tb.now_trace[-1] >> 16 > tb.now_trace[0] >> 16
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_late_launch_stall(dut):
     """Packets spaced 200 ns, launch 600 ns after departure, tready low across three launches"""
     tb = Tb(dut, seed=18)
@@ -796,7 +807,7 @@ async def test_late_launch_stall(dut):
     assert late == held
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_late_data(dut):
     """A launch time shorter than the memory latency makes every packet late"""
     tb = Tb(dut, seed=19)
@@ -813,7 +824,7 @@ async def test_late_data(dut):
     assert all(count["late_launch"] == 1 for count in tb.counts)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_latency(dut):
     """Pipeline latencies of an idle egress"""
     tb = Tb(dut, seed=20)
@@ -837,7 +848,7 @@ async def test_latency(dut):
         assert to_tx == 9 + beats
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
 async def test_reset_mid_traffic(dut):
     """Reset with reads in flight, then traffic from the first cycle after it"""
     tb = Tb(dut, seed=21)
@@ -886,7 +897,8 @@ def test_egress():
     if str(here) not in sys.path:
         sys.path.insert(0, str(here))
     root = here.parents[2]
-    build_dir = root / "build" / "egress" / "sim"
+    import sim_options
+    build_dir = sim_options.build_root() / "egress" / "sim"
     sources = [root / "rtl" / "pkg" / "sps_pkg.sv",
                root / "rtl" / "common" / "sps_fifo.sv",
                root / "rtl" / "common" / "sps_ram_1r1w.sv",
@@ -897,22 +909,24 @@ def test_egress():
                root / "rtl" / "egress" / "sps_egress_buffer.sv",
                root / "rtl" / "egress" / "sps_egress_launch.sv",
                root / "rtl" / "egress" / "sps_egress.sv",
-               here / "tb_egress.sv"]
+               here / "tb_egress.sv",
+               root / "formal" / "sps_fifo_sva.sv",
+               root / "formal" / "sps_egress_reader_sva.sv"]
     runner = get_runner("verilator")
     runner.build(sources=sources,
                  includes=[root / "rtl" / "common"],
                  hdl_toplevel="tb_egress",
                  build_dir=build_dir,
-                 build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+                 build_args=sim_options.build_args(),
                  timescale=("1ns", "1ps"))
-    seed = int(os.environ.get("SEED", "1"))
     results = runner.test(hdl_toplevel="tb_egress",
                           test_module="test_egress",
                           build_dir=build_dir,
-                          seed=seed,
-                          plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                          seed=sim_options.seed(),
+                          plusargs=sim_options.plusargs("egress"),
                           testcase=os.environ.get("TESTCASE") or None)
     tests, failed = get_results(results)
+    assert tests > 0, "no test ran"
     assert failed == 0, f"{failed} of {tests} egress tests failed"
 
 

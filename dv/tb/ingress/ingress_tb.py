@@ -7,6 +7,7 @@ import sys
 from pathlib import Path
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from scapy.layers.inet import IP, TCP, UDP
 from scapy.layers.l2 import ARP, Dot1Q, Ether
@@ -19,6 +20,11 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 from sps_h3_table import H3_ROWS  # noqa: E402
 
 CLOCK_NS = 2
+
+# Every test fails after this many cycles, so that a wait for the design
+# that never ends is a failure and not a hang
+WATCHDOG_CYCLES = 2_000_000
+WATCHDOG_NS = WATCHDOG_CYCLES * CLOCK_NS
 BEAT_BYTES = 64
 LEGBUF_BEATS = 256
 DESC_FIFO_DEPTH = 128
@@ -91,7 +97,11 @@ def value_of(handle):
 # -----------------------------------------------------------------------------
 
 def start_clock(dut):
-    Clock(dut.clk_i, CLOCK_NS, unit="ns").start()
+    # Reset is asserted before the first rising edge, because the state
+    # starts random and the assertions are enabled outside reset
+    dut.rst_ni.set(Immediate(0))
+    dut.clk_i.set(Immediate(0))
+    Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
 
 
 async def reset(dut, cycles=5):

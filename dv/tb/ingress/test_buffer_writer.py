@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from cocotbext.axi.axi_channels import AxiAWBus, AxiBBus, AxiWBus
 
-from ingress_tb import (BEAT_BYTES, DEC_ACCEPT, DEC_COMMAND, DEC_DROP, DECISION, FLOW_CMD_DISABLE,
+from ingress_tb import (WATCHDOG_NS, BEAT_BYTES, DEC_ACCEPT, DEC_COMMAND, DEC_DROP, DECISION, FLOW_CMD_DISABLE,
                         FLOW_CMD_ENABLE, GLOBAL_CFG, LEGBUF_BEATS, WRITTEN, beats_of,
                         next_cycle, random_payload, reset, sample_point, seeded, start_clock,
                         value_of)
@@ -330,7 +330,7 @@ def unique_slots(rng):
 # Tests
 # -----------------------------------------------------------------------------
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_writes(dut):
     """Accepts, drops and commands with an AXI RAM that never stalls."""
     tb = WriterTb(dut)
@@ -342,7 +342,7 @@ async def test_writes(dut):
     tb.check(ram)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_stalls(dut):
     """awready and wready stalls, late write responses and WRITTEN backpressure."""
     tb = WriterTb(dut)
@@ -358,7 +358,7 @@ async def test_stalls(dut):
     tb.check(ram)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_error_response(dut):
     """SLVERR on some slots: WRITTEN carries the error and write_error_o pulses."""
     tb = WriterTb(dut)
@@ -382,7 +382,7 @@ async def test_error_response(dut):
     assert tb.write_errors == len(ram.bad_slots)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_outstanding_limit(dut):
     """Write responses held back: exactly 128 writes go out, then all complete."""
     tb = WriterTb(dut, own_slave=True)
@@ -406,7 +406,7 @@ async def test_outstanding_limit(dut):
     assert tb.max_outstanding == MAX_WRITES
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_full_rate(dut):
     """One W beat per cycle for back-to-back packets, and the command order."""
     tb = WriterTb(dut, own_slave=True)
@@ -437,7 +437,7 @@ async def test_full_rate(dut):
     assert span <= 24 * 3
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_latency(dut):
     """Cycles from a decision to its AW, first W beat and WRITTEN."""
     tb = WriterTb(dut, own_slave=True)
@@ -452,7 +452,7 @@ async def test_latency(dut):
     assert tb.w_cycles[0] - start == 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_reset_in_traffic(dut):
     """Reset with writes in flight, then a decision in the first cycle after it."""
     tb = WriterTb(dut)

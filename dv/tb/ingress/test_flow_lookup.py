@@ -7,7 +7,7 @@ from collections import deque
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from ingress_tb import (FLOW_CMD, FLOW_CMD_DISABLE, FLOW_CMD_ENABLE, LEG_COUNT, LK_COMMAND,
+from ingress_tb import (WATCHDOG_NS, FLOW_CMD, FLOW_CMD_DISABLE, FLOW_CMD_ENABLE, LEG_COUNT, LK_COMMAND,
                         LK_ENTRY, LK_EVENT, LK_PACKET, LK_STAGE, RX_DESC, RXC, h3_index,
                         lookup_key, next_cycle, reset, sample_point, seeded, start_clock,
                         value_of)
@@ -289,7 +289,7 @@ async def insert_all(tb, table, keys, rng):
 # Tests
 # -----------------------------------------------------------------------------
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_init(dut):
     """Nothing is accepted while the valid bits are cleared."""
     tb = LookupTb(dut)
@@ -307,7 +307,7 @@ async def test_init(dut):
     assert tb.misses == [0]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_lookup_basic(dut):
     """Hits in every way, the lowest way wins, readback, misses counted."""
     tb = await make_tb(dut)
@@ -343,7 +343,7 @@ async def test_lookup_basic(dut):
         assert (await tb.read(*empty))["valid"] == 0
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_join_and_commands(dut):
     """Round robin between full legs and commands ahead of descriptors."""
     tb = await make_tb(dut)
@@ -370,7 +370,7 @@ async def test_join_and_commands(dut):
         assert cycle_b - cycle_a == (2 if cycle_a + 1 in commands else 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_backpressure(dut):
     """Event ready low half of the time: nothing lost, order kept."""
     tb = await make_tb(dut)
@@ -390,7 +390,7 @@ async def test_backpressure(dut):
     assert len(tb.misses) == sum(misses)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_commit_during_lookups(dut):
     """Every lookup sees a batch entirely or not at all, and a moved key never misses."""
     tb = await make_tb(dut)
@@ -468,7 +468,7 @@ async def test_commit_during_lookups(dut):
         assert seen_new or all(old.lookup(k) == new.lookup(k) for k in touched)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_commit_timing(dut):
     """Commit length, busy window and lookup hold-off for batches of 1 to 8."""
     tb = await make_tb(dut)
@@ -497,7 +497,7 @@ async def test_commit_timing(dut):
     tb.check_order()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_2048_keys(dut):
     """2,048 keys placed by staged commits, then every key hits."""
     tb = await make_tb(dut)
@@ -524,7 +524,7 @@ async def test_2048_keys(dut):
             assert entry == {"valid": 1, "key": want[0], "flow": want[1]}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_read_in_traffic(dut):
     """A readback completes while both legs are saturated."""
     tb = await make_tb(dut)
@@ -543,7 +543,7 @@ async def test_read_in_traffic(dut):
     tb.check_order()
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_latency(dut):
     """Cycles from a descriptor handshake to its event."""
     tb = await make_tb(dut)
@@ -554,7 +554,7 @@ async def test_latency(dut):
     assert latency == 3
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_reset_in_traffic(dut):
     """Reset with lookups in flight: the table is cleared again and traffic resumes."""
     tb = await make_tb(dut)

@@ -11,9 +11,11 @@ import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
+import sim_options
+
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
-BUILD = REPO / "build" / "ingress"
+BUILD = sim_options.build_root() / "ingress"
 
 SOURCES = [
     "rtl/pkg/sps_pkg.sv",
@@ -21,6 +23,9 @@ SOURCES = [
     "rtl/common/sps_ram_1r1w.sv",
     "rtl/common/sps_fifo.sv",
     "rtl/ingress/sps_ram_fifo.sv",
+    "formal/sps_fifo_sva.sv",
+    "formal/sps_ram_fifo_sva.sv",
+    "formal/sps_buffer_writer_sva.sv",
 ]
 
 UNITS = {
@@ -39,7 +44,7 @@ def run_unit(unit, testcase=None, waves=False):
         includes=[REPO / "rtl" / "common"],
         hdl_toplevel=top,
         parameters=parameters,
-        build_args=["--assert", "-O2"],
+        build_args=sim_options.build_args("-O2"),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
         waves=waves,
@@ -50,6 +55,8 @@ def run_unit(unit, testcase=None, waves=False):
         build_dir=build_dir,
         test_dir=build_dir,
         testcase=testcase,
+        seed=sim_options.seed(),
+        plusargs=sim_options.plusargs(f"ingress_{unit}"),
         extra_env={"PYTHONPATH": str(HERE)},
         waves=waves,
     )

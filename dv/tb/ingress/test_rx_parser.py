@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from scapy.layers.inet import IPOption_NOP
 
-from ingress_tb import (DESC_FIFO_DEPTH, LEGBUF_BEATS, LEG_COUNT, MAX_DGRAM, MIN_FRAME, RX_DESC,
+from ingress_tb import (WATCHDOG_NS, DESC_FIFO_DEPTH, LEGBUF_BEATS, LEG_COUNT, MAX_DGRAM, MIN_FRAME, RX_DESC,
                         RXC_NAME, beats_of, datagram_frame, datagram_of,
                         descriptor_fields, frame_beats, header_reason, other_frame, patch,
                         reset, rtp_frame, sample_point, next_cycle, seeded, start_clock,
@@ -243,7 +243,7 @@ async def make_tb(dut):
 GOOD_LENGTHS = [40, 41, 46, 63, 64, 65, 100, 110, 127, 128, 129, 200, 1000, 1500, 2047, 2048]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_good_frames(dut):
     """Untagged and tagged datagrams from 40 to 2048 bytes."""
     tb = await make_tb(dut)
@@ -259,7 +259,7 @@ async def test_good_frames(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_drop_reasons(dut):
     """Every drop reason, tagged and untagged, between good frames."""
     tb = await make_tb(dut)
@@ -310,7 +310,7 @@ async def test_drop_reasons(dut):
         assert reason in expected_kinds, f"no case for {reason}"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_min_frame_padding(dut):
     """A short datagram is padded to exactly 60 bytes, and only then."""
     tb = await make_tb(dut)
@@ -336,7 +336,7 @@ async def test_min_frame_padding(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_back_to_back_one_beat(dut):
     """One-beat frames in consecutive cycles, good and bad mixed."""
     tb = await make_tb(dut)
@@ -363,7 +363,7 @@ async def test_back_to_back_one_beat(dut):
     assert "FRAME" in model.reasons and "LENGTH" in model.reasons
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_leg_buffer_overflow(dut):
     """The leg buffer fills with unread datagrams and then takes space back."""
     tb = await make_tb(dut)
@@ -398,7 +398,7 @@ async def test_leg_buffer_overflow(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_desc_fifo_overflow(dut):
     """129 frames with no descriptor taken: the last is a descriptor overflow."""
     tb = await make_tb(dut)
@@ -415,7 +415,7 @@ async def test_desc_fifo_overflow(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_not_ready(dut):
     """Frames while not ready, ready rising mid-frame, reset mid-frame."""
     tb = ParserTb(dut)
@@ -468,7 +468,7 @@ async def test_not_ready(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_random_traffic(dut):
     """Random good and bad frames, gaps and descriptor stalls."""
     tb = await make_tb(dut)
@@ -492,7 +492,7 @@ async def test_random_traffic(dut):
     tb.check(model)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_latency(dut):
     """Cycles from the last beat on the port to the count and the descriptor."""
     tb = await make_tb(dut)

@@ -7,12 +7,18 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from playout_ref import PlayoutRef
 
 CLOCK_PS = 2083
 FRAC_BITS = 40
+
+# Watchdogs on waits for the design, in cycles. Initialization must finish
+# within 16,384 cycles of reset (doc/interface.rst, Section 15).
+INIT_CYCLES = 16_384
+READY_CYCLES = 4_096
 
 # A packet stored this shortly before another packet of its flow leaves may
 # not yet have reached the play pipeline, and is then skipped and discarded.
@@ -84,21 +90,30 @@ class PlayoutEnv:
         self.ref = PlayoutRef(map_limit)
         self._ps = now * 1000
         self.now = now
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start())
+
+        # Reset is asserted before the first clock edge, because the state
+        # starts random and the assertions are enabled outside reset
+        dut.rst_ni.set(Immediate(0))
+        dut.clk_i.set(Immediate(0))
         dut.cfg_i.value = pack(CONFIG, map_limit=map_limit)
         dut.now_i.value = self.now
         dut.param_valid_i.value = 0
         dut.written_valid_i.value = 0
         dut.credit_valid_i.value = 0
         dut.free_ready_i.value = 0
-        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start())
         for _ in range(4):
             await RisingEdge(dut.clk_i)
             self._tick()
         dut.rst_ni.value = 1
         cocotb.start_soon(self._run())
-        while not dut.init_done_o.value:
+        for _ in range(INIT_CYCLES):
+            if dut.init_done_o.value:
+                break
             await RisingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"init_done_o not set within {INIT_CYCLES} cycles of reset")
 
     def _tick(self):
         self._ps += CLOCK_PS
@@ -122,13 +137,15 @@ class PlayoutEnv:
         dut = self.dut
         dut.written_i.value = pack(WRITTEN, **fields)
         dut.written_valid_i.value = 1
-        while True:
+        for _ in range(READY_CYCLES):
             await ReadOnly()
             ready = bool(dut.written_ready_o.value)
             now = self.now
             await RisingEdge(dut.clk_i)
             if ready:
                 break
+        else:
+            raise AssertionError(f"written_ready_o low for {READY_CYCLES} cycles")
         dut.written_valid_i.value = 0
         return now
 
@@ -231,7 +248,7 @@ class PlayoutEnv:
                and (event["ext_seq"] - first.seq) % (1 << 32) < (1 << 31)):
             del state.present[first.seq]
             self.ref.count(flow, "discarded")
-            self.expected_frees[(flow, first.seq, first.slot, 0, 0, 1)] += 1
+            self.expected_frees[(flow, first.seq, first.slot, 0, 0, 0)] += 1
             self.races += 1
             first = self.ref.first_present(flow)
         if first is not None:

@@ -91,7 +91,11 @@ class PlayoutRef:
         return frees
 
     def written(self, flow, seq, length, ts, arrival, start=False, resync=False, error=False, now=0):
-        """Returns ("store", deadline) or ("free", advance)."""
+        """Returns ("store", deadline) or ("free", advance).
+
+        Only the egress sets the advance flag (doc/interface.rst, Section 9.6),
+        so every FREE of the playout carries it clear.
+        """
         state = self.flow(flow)
         deadline = None
         if not error:
@@ -104,7 +108,7 @@ class PlayoutRef:
             state.started, state.pointer = True, seq
         if not state.enabled or error or below:
             self.count(flow, "discarded")
-            return "free", (not state.enabled) or below
+            return "free", False
         state.present[seq] = Stored(seq, state.slot(seq), length, deadline, now)
         return "store", deadline
 

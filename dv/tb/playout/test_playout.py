@@ -83,7 +83,7 @@ async def test_late_copy_fills_gap(dut):
 
 @cocotb.test()
 async def test_discards(dut):
-    """Below P, disabled flow and write errors: FREE with the advance flag of each, counted."""
+    """Below P, disabled flow and write errors: a FREE with advance clear for each, counted."""
     env = PlayoutEnv(dut, seed=4)
     await env.start()
     await env.setup_flow(8, ring_base=512, ring_log=4, tick_ns=1000, delay=1000)
@@ -104,7 +104,7 @@ async def test_discards(dut):
     await env.finish(settle_ns=4000)
     assert env.counts[(8, "discarded")] == 2 and env.counts[(9, "discarded")] == 1
     assert env.counts[(8, "skipped")] == 1 and env.counts[(10, "skipped")] == 1
-    assert sorted((f["flow"], f["advance"]) for f in env.frees) == [(8, 0), (8, 1), (9, 1), (10, 0)]
+    assert sorted((f["flow"], f["advance"]) for f in env.frees) == [(8, 0), (8, 0), (9, 0), (10, 0)]
 
 
 @cocotb.test()
@@ -302,7 +302,8 @@ async def test_random_traffic(dut):
 def test_playout():
     from cocotb_tools.runner import get_runner
 
-    build_dir = ROOT / "build" / "playout" / "playout"
+    import sim_options
+    build_dir = Path(os.environ.get("PLAYOUT_BUILD_DIR", sim_options.build_root() / "playout")) / "playout"
     rtl = ROOT / "rtl"
     sources = [rtl / "pkg" / "sps_pkg.sv",
                rtl / "playout" / "sps_playout_pkg.sv",
@@ -321,7 +322,7 @@ def test_playout():
     runner.build(sources=sources,
                  includes=[rtl / "common"],
                  hdl_toplevel="sps_playout",
-                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+                 build_args=sim_options.build_args("-Wno-fatal", "-Wno-lint", "-Wno-style"),
                  timescale=("1ns", "1ps"),
                  build_dir=build_dir,
                  always=True)
@@ -329,6 +330,8 @@ def test_playout():
                 test_module="test_playout",
                 test_dir=HERE,
                 build_dir=build_dir,
+                seed=sim_options.seed(),
+                plusargs=sim_options.plusargs("playout"),
                 results_xml=str(build_dir / "results.xml"))
 
 

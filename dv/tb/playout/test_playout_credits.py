@@ -155,7 +155,8 @@ async def test_random_traffic_two_credits(dut):
 def test_playout_credits():
     from cocotb_tools.runner import get_runner
 
-    build_dir = Path(os.environ.get("PLAYOUT_BUILD_DIR", ROOT / "build" / "playout")) / "credits"
+    import sim_options
+    build_dir = Path(os.environ.get("PLAYOUT_BUILD_DIR", sim_options.build_root() / "playout")) / "credits"
     rtl = ROOT / "rtl"
     sources = [rtl / "pkg" / "sps_pkg.sv",
                rtl / "playout" / "sps_playout_pkg.sv",
@@ -174,7 +175,7 @@ def test_playout_credits():
     runner.build(sources=sources,
                  includes=[rtl / "common"],
                  hdl_toplevel="sps_playout",
-                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+                 build_args=sim_options.build_args("-Wno-fatal", "-Wno-lint", "-Wno-style"),
                  parameters={"CREDITS": CREDITS},
                  timescale=("1ns", "1ps"),
                  build_dir=build_dir,
@@ -183,6 +184,8 @@ def test_playout_credits():
                 test_module="test_playout_credits",
                 test_dir=HERE,
                 build_dir=build_dir,
+                seed=sim_options.seed(),
+                plusargs=sim_options.plusargs("playout_credits"),
                 results_xml=str(build_dir / "results.xml"))
 
 

@@ -9,11 +9,21 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from sps_h3_table import H3_ROWS  # noqa: E402
+
+CLOCK_NS = 4
+
+# Initialization must finish within 16,384 cycles of reset (doc/interface.rst,
+# Section 15). Every test fails after WATCHDOG_CYCLES, so that a wait for the
+# design that never ends is a failure and not a hang.
+INIT_CYCLES = 16_384
+WATCHDOG_CYCLES = 1_000_000
+WATCHDOG_NS = WATCHDOG_CYCLES * CLOCK_NS
 
 # =============================================================================
 # Register map
@@ -374,7 +384,11 @@ class Bench:
                 getattr(dut, data).value = 0
 
     async def start(self, master=True, wait_init=True, units_init=True):
-        Clock(self.dut.clk_i, 4, unit="ns").start()
+        # Reset is asserted before the first rising edge, because the state
+        # starts random and the assertions are enabled outside reset
+        self.dut.rst_ni.set(Immediate(0))
+        self.dut.clk_i.set(Immediate(0))
+        Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
         self.drive_idle()
         self.dut.units_init_done_i.value = int(units_init)
         self.dut.rst_ni.value = 0
@@ -395,8 +409,12 @@ class Bench:
         self.axil.read_if.log.setLevel(logging.WARNING)
 
     async def wait_init(self):
-        while not int(self.dut.stats_init_done_o.value):
+        for _ in range(INIT_CYCLES):
+            if int(self.dut.stats_init_done_o.value):
+                break
             await RisingEdge(self.dut.clk_i)
+        else:
+            raise AssertionError(f"stats_init_done_o not set within {INIT_CYCLES} cycles of reset")
         await ClockCycles(self.dut.clk_i, 4)
 
     # Per-cycle model -------------------------------------------------------
@@ -574,7 +592,7 @@ def bits(*numbers):
 # Register access
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def reset_values(dut):
     """Every register reads its reset value and unmapped addresses fail."""
     bench = Bench(dut)
@@ -605,7 +623,7 @@ async def reset_values(dut):
         "leg_holdoff": 1_000_000, "map_limit": 100_000_000}
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def register_access(dut):
     """Writable bits, byte strobes, read-only registers and the configuration."""
     bench = Bench(dut)
@@ -663,7 +681,7 @@ async def register_access(dut):
 # Interrupts
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def interrupt(dut):
     """Event sources set IRQ_STATUS, writes of one clear it, the mask gates irq_o."""
     bench = Bench(dut)
@@ -745,7 +763,7 @@ async def interrupt(dut):
 # Flow commands
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def flow_refusals(dut):
     """Command handshake, enabled and busy state, refusals and FLOW_DRAINED."""
     bench = Bench(dut)
@@ -854,7 +872,7 @@ async def flow_refusals(dut):
     assert len(bench.commands) == 4
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def flow_parameters(dut):
     """WRITE broadcasts the staging registers, READ returns them from the shadow."""
     bench = Bench(dut)
@@ -912,7 +930,7 @@ async def flow_parameters(dut):
 # Lookup staging
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def lookup_staging(dut):
     """STAGE, CLEAR, COMMIT, READ, refusals and the live hash."""
     bench = Bench(dut)
@@ -1026,7 +1044,7 @@ async def lookup_staging(dut):
 # Counters
 # =============================================================================
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def counters_directed(dut):
     """Each counter of each group counts its own events, clear on read."""
     bench = Bench(dut)
@@ -1093,7 +1111,7 @@ async def counters_directed(dut):
                         sorted(set(bench.cnt_latencies)))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def counters_racing(dut):
     """Reads and clears race increments on a few hot rows and lose nothing."""
     bench = Bench(dut)
@@ -1205,7 +1223,7 @@ async def raw_read(dut, address):
             return value, resp
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def bus_ordering(dut):
     """Channels in any order, one write and one read outstanding, stalled responses."""
     bench = Bench(dut)
@@ -1252,13 +1270,14 @@ async def bus_ordering(dut):
     assert await raw_read(dut, PORT_OVERHEAD) == (99, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def first_cycle_after_reset(dut):
     """Nothing is taken in reset and a request in the first cycle after it is served."""
     bench = Bench(dut)
-    Clock(dut.clk_i, 4, unit="ns").start()
+    dut.rst_ni.set(Immediate(0))
+    dut.clk_i.set(Immediate(0))
+    Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
     bench.drive_idle()
-    dut.rst_ni.value = 0
     dut.s_axil_araddr.value = PORT_OVERHEAD
     dut.s_axil_arvalid.value = 1
     dut.s_axil_awaddr.value = IRQ_MASK
@@ -1295,7 +1314,7 @@ async def first_cycle_after_reset(dut):
     assert await raw_read(dut, STATUS) == (0, 0)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def reset_in_traffic(dut):
     """A reset during a write and counter traffic restores every reset value."""
     bench = Bench(dut)

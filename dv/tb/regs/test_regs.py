@@ -11,9 +11,11 @@ import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
+import sim_options
+
 TB_DIR = Path(__file__).resolve().parent
 ROOT = TB_DIR.parents[2]
-BUILD_DIR = ROOT / "build" / "regs"
+BUILD_DIR = sim_options.build_root() / "regs"
 
 SOURCES = [
     ROOT / "rtl/pkg/sps_pkg.sv",
@@ -27,9 +29,10 @@ SOURCES = [
     ROOT / "rtl/regs/sps_counter_bank.sv",
     ROOT / "rtl/regs/sps_stats.sv",
     TB_DIR / "tb_regs.sv",
+    ROOT / "formal/sps_counter_bank_sva.sv",
 ]
 
-TESTS = re.findall(r"@cocotb\.test\(\)\nasync def (\w+)", (TB_DIR / "tb_regs.py").read_text())
+TESTS = re.findall(r"@cocotb\.test\([^)]*\)\nasync def (\w+)", (TB_DIR / "tb_regs.py").read_text())
 
 
 def run(sources=SOURCES, testcase=None, seed=None):
@@ -41,7 +44,9 @@ def run(sources=SOURCES, testcase=None, seed=None):
         includes=[ROOT / "rtl/common"],
         hdl_toplevel="tb_regs",
         build_dir=BUILD_DIR / "sim",
-        build_args=["--assert", "-Wno-fatal", "-O2"],
+        # Random values for explicit X assignments take the simulator past
+        # 11 GB on this build, so they are left out here
+        build_args=sim_options.build_args("-Wno-fatal", "-O2", x_assign=False),
     )
     results = runner.test(
         hdl_toplevel="tb_regs",
@@ -50,7 +55,8 @@ def run(sources=SOURCES, testcase=None, seed=None):
         results_xml=str(BUILD_DIR / f"results_{testcase or 'all'}.xml"),
         build_dir=BUILD_DIR / "sim",
         testcase=testcase,
-        seed=seed if seed is not None else os.environ.get("SEED", 1),
+        seed=seed if seed is not None else sim_options.seed(),
+        plusargs=sim_options.plusargs(f"regs_{testcase or 'all'}"),
     )
     total, failed = get_results(results)
     assert total > 0, "no test ran"

@@ -12,7 +12,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from time_map_ref import ADVANCE_LIMIT, FRAC_BITS, JUMP_LIMIT, TS_MOD, TimeMapRef, quantize_tick
 
@@ -20,6 +21,12 @@ ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
 
 PAYLOAD_W = 32
+
+# Watchdogs on waits for the design, in cycles. Initialization must finish
+# within 16,384 cycles of reset (doc/interface.rst, Section 15).
+INIT_CYCLES = 16_384
+READY_CYCLES = 10_000
+
 NS_PER_HOUR = 3_600_000_000_000
 SYS_WRAP = 1 << 48
 
@@ -55,18 +62,24 @@ class TimeMapBench:
 
     async def start(self, limit):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         self.limit = limit
+        dut.rst_ni.set(Immediate(0))
+        dut.clk_i.set(Immediate(0))
         dut.map_limit_i.value = limit
         dut.param_valid_i.value = 0
         dut.in_valid_i.value = 0
         dut.out_ready_i.value = 0
-        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         for _ in range(4):
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
-        while not dut.init_done_o.value:
+        for _ in range(INIT_CYCLES):
+            if dut.init_done_o.value:
+                break
             await RisingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"init_done_o not set within {INIT_CYCLES} cycles of reset")
         cocotb.start_soon(self._monitor())
 
     async def set_params(self, flow, tick_raw, delay):
@@ -107,12 +120,14 @@ class TimeMapBench:
             dut.in_timestamp_i.value = event.ts % TS_MOD
             dut.in_arrival_i.value = event.arrival
             dut.in_payload_i.value = event.tag
-            while True:
+            for _ in range(READY_CYCLES):
                 await ReadOnly()
                 ready = bool(dut.in_ready_o.value)
                 await RisingEdge(dut.clk_i)
                 if ready:
                     break
+            else:
+                raise AssertionError(f"in_ready_o low for {READY_CYCLES} cycles")
         dut.in_valid_i.value = 0
 
     async def _monitor(self):
@@ -346,7 +361,8 @@ async def test_random_flows(dut):
 def test_time_map():
     from cocotb_tools.runner import get_runner
 
-    build_dir = ROOT / "build" / "playout" / "time_map"
+    import sim_options
+    build_dir = Path(os.environ.get("PLAYOUT_BUILD_DIR", sim_options.build_root() / "playout")) / "time_map"
     sources = [ROOT / "rtl" / "pkg" / "sps_pkg.sv",
                ROOT / "rtl" / "common" / "sps_ram_1r1w.sv",
                ROOT / "rtl" / "common" / "sps_fifo.sv",
@@ -356,13 +372,15 @@ def test_time_map():
                  includes=[ROOT / "rtl" / "common"],
                  hdl_toplevel="sps_time_map",
                  parameters={"PAYLOAD_W": PAYLOAD_W},
-                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"],
+                 build_args=sim_options.build_args("-Wno-fatal", "-Wno-lint", "-Wno-style"),
                  build_dir=build_dir,
                  always=True)
     runner.test(hdl_toplevel="sps_time_map",
                 test_module="test_time_map",
                 test_dir=HERE,
                 build_dir=build_dir,
+                seed=sim_options.seed(),
+                plusargs=sim_options.plusargs("time_map"),
                 results_xml=str(build_dir / "results.xml"))
 
 
