@@ -135,9 +135,9 @@ module sps_regulator
 
   // One event enters the flow pipeline per cycle: a departure first, then the
   // near timer, then the regulator timer, then the release and command queue.
-  // Any other event waits while a departure of its flow is in the pipeline,
-  // because it reads the GCRA state that the departure writes last. A timer
-  // left over from before a disable can fire while its flow departs.
+  // An event may follow a departure of its flow closely. The departure's TDT
+  // and G are forwarded to it in M1 to M4, and a GCRA write in the cycle of
+  // its read is bypassed in M1.
   logic                                    queue_valid;
   flow_event_t                             queue_head;
   logic                                    queue_ready;
@@ -162,38 +162,13 @@ module sps_regulator
     .count_o     (queue_count)
   );
 
-  // Departures still in the pipeline
-  logic [4:0]             departing_valid;
-  logic [4:0][FLOW_W-1:0] departing_flow;
-
-  assign departing_valid = {
-    m5_q.valid && (m5_q.kind == EV_DEPART),
-    m4_q.valid && (m4_q.kind == EV_DEPART),
-    m3_q.valid && (m3_q.kind == EV_DEPART),
-    m2_q.valid && (m2_q.kind == EV_DEPART),
-    m1_q.valid && (m1_q.kind == EV_DEPART)
-  };
-  assign departing_flow = {m5_q.flow, m4_q.flow, m3_q.flow, m2_q.flow, m1_q.flow};
-
-  function automatic logic departing(input logic [4:0] valid, input logic [4:0][FLOW_W-1:0] flows,
-                                     input logic [FLOW_W-1:0] flow);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned i = 0; i < 5; i++) begin
-      hit = hit || (valid[i] && (flows[i] == flow));
-    end
-    return hit;
-  endfunction
-
   // Near timer and regulator timer, defined below
   logic              near_valid_q;
   logic [FLOW_W-1:0] near_flow_q;
   logic              timer_min_valid;
   logic [FLOW_W-1:0] timer_min_id;
 
-  assign queue_pop = queue_valid && !depart_issue_i && !near_issue && !timer_pop && !departing(
-      departing_valid, departing_flow, queue_head.flow
-  );
+  assign queue_pop = queue_valid && !depart_issue_i && !near_issue && !timer_pop;
   assign queue_ready = queue_pop;
 
   always_comb begin
@@ -263,7 +238,6 @@ module sps_regulator
   // M4: every comparison with now, for both choices of the TDT
   stime_t                  now_s;
   stime_t                  delta_s;
-  stime_t                  due_keep_s;
   stime_t                  due_reset_s;
   stime_t                  near_limit;
   logic   [REG_PLACES-1:0] ge_release;
@@ -271,7 +245,6 @@ module sps_regulator
 
   assign now_s       = stime_t'(now_i);
   assign delta_s     = stime_t'(m4_q.param.delta);
-  assign due_keep_s  = stime_t'(m4_q.due_keep);
   assign due_reset_s = stime_t'(m4_q.due_reset);
   assign near_limit  = now_s + stime_t'(NEAR_NS);
 
@@ -279,6 +252,66 @@ module sps_regulator
     for (int unsigned place = 0; place < REG_PLACES; place++) begin
       ge_release[place]   = now_s >= stime_t'(m4_q.places[place].release_time);
       near_release[place] = stime_t'(m4_q.places[place].release_time) <= near_limit;
+    end
+  end
+
+  // M4 also settles the G and ceil(TDT) that a departure leaves, so that M5
+  // can forward them to the events of its flow behind it
+  stime_t            m4_g_pick;
+  logic [TIME_W-1:0] m4_g_next;
+  logic [TIME_W-1:0] m4_tdt_ceil;
+
+  always_comb begin
+    if (m4_q.sel) begin
+      m4_g_pick = (m4_q.a_reset >= m4_q.b) ? m4_q.a_reset : m4_q.b;
+    end else begin
+      m4_g_pick = (m4_q.a_keep >= m4_q.b) ? m4_q.a_keep : m4_q.b;
+    end
+    m4_g_next = (m4_g_pick < 0) ? '0 : TIME_W'(m4_g_pick);
+  end
+
+  assign m4_tdt_ceil = m4_q.sel ? m4_q.due_reset : m4_q.due_keep;
+
+  // An event in M4 right behind a departure of its flow takes G and
+  // ceil(TDT) from M5
+  logic              follow_q;
+  stime_t            m4_b;
+  logic [TIME_W-1:0] m4_due;
+  stime_t            m4_due_s;
+
+  assign m4_b     = follow_q ? stime_t'(m5_q.g_next) : m4_q.b;
+  assign m4_due   = follow_q ? m5_q.tdt_ceil : m4_q.due_keep;
+  assign m4_due_s = stime_t'(m4_due);
+
+  // Events behind a departure of their flow, and the GCRA write of the last
+  // cycle for the bypass
+  logic              m5_departs;
+  logic              behind_m1;
+  logic              behind_m2;
+  logic              behind_m3;
+  logic              gcra_last_valid_q;
+  logic [FLOW_W-1:0] gcra_last_flow_q;
+  gcra_t             gcra_last_q;
+  logic              gcra_bypass;
+
+  assign m5_departs  = m5_q.valid && (m5_q.kind == EV_DEPART);
+  assign behind_m1   = m5_departs && m1_q.valid && (m1_q.flow == m5_q.flow);
+  assign behind_m2   = m5_departs && m2_q.valid && (m2_q.flow == m5_q.flow);
+  assign behind_m3   = m5_departs && m3_q.valid && (m3_q.flow == m5_q.flow);
+  assign gcra_bypass = gcra_last_valid_q && m1_q.valid && (m1_q.flow == gcra_last_flow_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      follow_q          <= 1'b0;
+      gcra_last_valid_q <= 1'b0;
+      gcra_last_flow_q  <= '0;
+      gcra_last_q       <= '0;
+    end else begin
+      follow_q          <= m4_q.valid && (m4_q.kind == EV_DEPART) && m3_q.valid
+                        && (m3_q.flow == m4_q.flow);
+      gcra_last_valid_q <= gcra_wr_en;
+      gcra_last_flow_q  <= m5_q.flow;
+      gcra_last_q       <= gcra_wr_data;
     end
   end
 
@@ -343,30 +376,46 @@ module sps_regulator
           sel: m4_q.sel,
           ge_keep: now_s >= m4_q.a_keep,
           ge_reset: now_s >= m4_q.a_reset,
-          ge_b: now_s >= m4_q.b,
+          ge_b: now_s >= m4_b,
           ge_release: ge_release,
           keep_over_b: m4_q.a_keep >= m4_q.b,
           reset_over_b: m4_q.a_reset >= m4_q.b,
-          late_keep: (due_keep_s - now_s - delta_s) > 0,
+          late_keep: (m4_due_s - now_s - delta_s) > 0,
           late_reset: (due_reset_s - now_s - delta_s) > 0,
           near_keep: m4_q.a_keep <= near_limit,
           near_reset: m4_q.a_reset <= near_limit,
-          near_b: m4_q.b <= near_limit,
+          near_b: m4_b <= near_limit,
           near_release: near_release,
-          a_keep: m4_q.a_keep,
-          a_reset: m4_q.a_reset,
-          b: m4_q.b,
-          idd_keep: IDD_W'(m4_q.due_keep - now_i),
+          g_next: m4_g_next,
+          tdt_ceil: m4_tdt_ceil,
+          idd_keep: IDD_W'(m4_due - now_i),
           idd_reset: IDD_W'(m4_q.due_reset - now_i),
-          due_keep: m4_q.due_keep[DUE_W-1:0],
+          due_keep: m4_due[DUE_W-1:0],
           due_reset: m4_q.due_reset[DUE_W-1:0],
           due_delta: now_i[DUE_W-1:0] + DUE_W'(m4_q.param.delta),
           entry_time: now_i,
           tdt_new: m4_q.tdt_new,
-          earliest: m4_q.earliest,
+          earliest: follow_q ? m5_q.g_next : m4_q.earliest,
           places: m4_q.places,
           param: m4_q.param
       };
+
+      // Forwarded state of a departure overrides the state read earlier
+      if (behind_m1) begin
+        m2_q.gcra <= '{tdt: m5_q.tdt_new, earliest: m5_q.g_next};
+      end else if (gcra_bypass) begin
+        m2_q.gcra <= gcra_last_q;
+      end
+      if (behind_m2) begin
+        m3_q.b        <= stime_t'(m5_q.g_next);
+        m3_q.ceil_tdt <= m5_q.tdt_ceil;
+        m3_q.earliest <= m5_q.g_next;
+      end
+      if (behind_m3) begin
+        m4_q.b        <= stime_t'(m5_q.g_next);
+        m4_q.due_keep <= m5_q.tdt_ceil;
+        m4_q.earliest <= m5_q.g_next;
+      end
     end
   end
 
@@ -399,7 +448,6 @@ module sps_regulator
   logic                           enter;
   logic                           wait_timer;
   logic                           discard;
-  stime_t                         g_new;
   logic      [   TIME_W-1:0]      g_value;
   logic      [   TIME_W-1:0]      wait_time;
   logic                           wait_near;
@@ -425,20 +473,7 @@ module sps_regulator
   assign first = first_q[m5_q.flow];
 
   // G after a departure, else the stored G
-  always_comb begin
-    if (m5_q.sel) begin
-      g_new = m5_q.reset_over_b ? m5_q.a_reset : m5_q.b;
-    end else begin
-      g_new = m5_q.keep_over_b ? m5_q.a_keep : m5_q.b;
-    end
-    if (m5_q.kind != EV_DEPART) begin
-      g_value = m5_q.earliest;
-    end else if (g_new < 0) begin
-      g_value = '0;
-    end else begin
-      g_value = TIME_W'(g_new);
-    end
-  end
+  assign g_value = (m5_q.kind == EV_DEPART) ? m5_q.g_next : m5_q.earliest;
 
   always_comb begin
     if (m5_q.kind != EV_DEPART) begin
@@ -567,7 +602,7 @@ module sps_regulator
               length: head.length,
               period: head.period,
               peak: head.peak,
-              port_time: head.port_time
+              frame_len: head.frame_len
           }
       };
       credit_valid_o <= enter;
@@ -647,17 +682,12 @@ module sps_regulator
   logic [TIMER_KEY_W-1:0] timer_wait;
   logic [     TIME_W-1:0] near_wait;
 
-  assign near_issue = near_ready_q && !depart_issue_i && !departing(
-      departing_valid, departing_flow, near_flow_q
-  );
+  assign near_issue = near_ready_q && !depart_issue_i;
   assign near_load = wait_timer && wait_near && (!near_valid_q || near_issue);
   assign near_wait = near_time_q - now_i - TIME_W'(PREDICT_NS);
   assign timer_wait = timer_min_key - now_i[TIMER_KEY_W-1:0] - TIMER_KEY_W'(PREDICT_NS);
   assign timer_pop  = timer_due_q && timer_min_valid && (timer_min_id == timer_due_flow_q)
-                   && !depart_issue_i && !near_issue
-                   && !departing(
-      departing_valid, departing_flow, timer_min_id
-  );
+                   && !depart_issue_i && !near_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -762,6 +792,10 @@ module sps_regulator
   `SPS_ASSERT(a_reg_timer_ready, timer_arm_q |-> timer_ready)
   `SPS_ASSERT(a_reg_timer_class, timer_min_valid |-> !timer_min_class)
   `SPS_ASSERT(a_reg_release_room, m5_release |-> 32'(held) < REG_PLACES)
+  `SPS_ASSERT(a_reg_forward_m1, behind_m1 |-> m1_q.kind != EV_DEPART)
+  `SPS_ASSERT(a_reg_forward_m2, behind_m2 |-> m2_q.kind != EV_DEPART)
+  `SPS_ASSERT(a_reg_forward_m3, behind_m3 |-> m3_q.kind != EV_DEPART)
+  `SPS_ASSERT(a_reg_forward_m4, follow_q |-> m4_q.kind != EV_DEPART)
   `SPS_ASSERT(a_reg_idd_range, enter && tdt_late |-> (idd <= m5_q.param.tau_lambda))
   `SPS_ASSERT_HANDSHAKE(a_reg_free, free_valid_o, free_ready_i, free_o)
   `SPS_ASSERT_KNOWN(a_reg_credit_known, credit_valid_o)

@@ -13,6 +13,10 @@ module sps_scheduler
   input  logic [FLOW_W-1:0] init_addr_i,
   output logic              edd_init_done_o,
 
+  // Port pacer configuration
+  input logic [RATE_W-1:0] port_rate_i,
+  input logic [       7:0] port_overhead_i,
+
   // Entries from the regulator
   input logic   entry_valid_i,
   input entry_t entry_i,
@@ -201,10 +205,16 @@ module sps_scheduler
 
   // next_start = max{next_start, ADT - slack} + (L + overhead) x port rate.
   // The new value is ready three cycles after the pop, in time for the next.
+  // The port fields are registered first, because they arrive late in the
+  // cycle, so the fields of the extraction cycle meet the record in the next.
+  // The sum of the partial products is left to the start adders.
+  logic [ RATE_W-1:0] port_rate_q;
+  logic [        7:0] overhead_q;
+  logic [  LEN_W-1:0] wire_len;
+  logic               port_time_valid;
+  logic [ PROD_W-1:0] port_time;
   logic [FIXED_W-1:0] next_start_q;
-  logic [ PROD_W-1:0] port_time_q;
   logic [ TIME_W-1:0] adt2_q;
-  logic               pace1_q;
   logic               pace2_q;
   logic               pace_sel_q;
   logic [FIXED_W-1:0] keep_start_q;
@@ -213,6 +223,29 @@ module sps_scheduler
   logic [ TIME_W:0]   adt_slack;
 
   assign adt_slack = {1'b0, adt_q} - (TIME_W + 1)'(PACER_SLACK_NS);
+  assign wire_len  = record.frame_len + LEN_W'(overhead_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_rate_q <= '0;
+      overhead_q  <= '0;
+    end else begin
+      port_rate_q <= port_rate_i;
+      overhead_q  <= port_overhead_i;
+    end
+  end
+
+  sps_shaper_mul #(
+    .OUTPUT_REG(1'b0)
+  ) u_port_time (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (popped_q),
+    .length_i (wire_len),
+    .rate_i   (port_rate_q),
+    .valid_o  (port_time_valid),
+    .product_o(port_time)
+  );
 
   function automatic logic reaches(input logic [TIME_W-1:0] now, input int unsigned ahead,
                                    input logic [FIXED_W-1:0] start);
@@ -249,23 +282,19 @@ module sps_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_start_q  <= '0;
-      port_time_q   <= '0;
       adt2_q        <= '0;
-      pace1_q       <= 1'b0;
       pace2_q       <= 1'b0;
       pace_sel_q    <= 1'b0;
       keep_start_q  <= '0;
       reset_start_q <= '0;
       reach_q       <= '0;
     end else begin
-      pace1_q       <= popped_q;
-      port_time_q   <= record.port_time;
       adt2_q        <= adt_slack[TIME_W] ? '0 : adt_slack[TIME_W-1:0];
 
-      pace2_q       <= pace1_q;
+      pace2_q       <= port_time_valid;
       pace_sel_q    <= adt2_q > next_start_q[FIXED_W-1:FRAC_W];
-      keep_start_q  <= next_start_q + FIXED_W'(port_time_q);
-      reset_start_q <= {adt2_q, FRAC_W'(0)} + FIXED_W'(port_time_q);
+      keep_start_q  <= next_start_q + FIXED_W'(port_time);
+      reset_start_q <= {adt2_q, FRAC_W'(0)} + FIXED_W'(port_time);
 
       next_start_q  <= start_view;
       reach_q       <= !pace2_q ? reach_hold : (pace_sel_q ? reach_reset : reach_keep);
@@ -300,6 +329,7 @@ module sps_scheduler
   `SPS_ASSERT(a_sched_pacer, edd_pop |-> reaches(now_i, 0, next_start_q))
 `endif
 
+  `SPS_ASSERT(a_sched_port_time, port_time_valid == $past(edd_pop, 2))
   `SPS_ASSERT(a_sched_entry_ready, entry_valid_i |-> edd_ready)
   `SPS_ASSERT(a_sched_ready_held, depart_valid_o |-> depart_ready_i)
   `SPS_ASSERT_HANDSHAKE(a_sched_depart, depart_valid_o, depart_ready_i, depart_o)

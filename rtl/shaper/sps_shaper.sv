@@ -84,7 +84,6 @@ module sps_shaper
     .rst_ni             (rst_ni),
     .init_busy_i        (init_busy_q),
     .init_addr_i        (init_addr_q),
-    .cfg_i              (cfg_i),
     .param_valid_i      (param_valid_i),
     .param_flow_i       (param_flow_i),
     .param_i            (param_i),
@@ -160,6 +159,8 @@ module sps_shaper
     .init_busy_i    (init_busy_q),
     .init_addr_i    (init_addr_q),
     .edd_init_done_o(edd_init_done),
+    .port_rate_i    (cfg_i.port_rate),
+    .port_overhead_i(cfg_i.port_overhead),
     .entry_valid_i  (entry_valid),
     .entry_i        (entry),
     .depart_issue_o (depart_issue),
@@ -173,6 +174,12 @@ module sps_shaper
     .cnt_valid_o    (cnt_valid_o),
     .cnt_o          (cnt_o)
   );
+
+  // Only the port pacer reads the global configuration
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.rx_enable, cfg_i.buf_base, cfg_i.egress_latency, cfg_i.resync_k,
+                        cfg_i.stale_window, cfg_i.leg_holdoff, cfg_i.map_limit};
 
   // ===========================================================================
   // Assertions

@@ -52,9 +52,9 @@ package sps_shaper_pkg;
     logic [RATE_W-1:0] rate_t;
   } rate_param_t;
 
-  // Packet in the regulator buffer. period is L x rate_t, port_time is
-  // (L + overhead) x port rate, both with 32 fraction bits; peak is
-  // ceil(L x rate_x) - LAMBDA_NS, signed.
+  // Packet in the regulator buffer. period is L x rate_t with 32 fraction
+  // bits, peak is ceil(L x rate_x) - LAMBDA_NS, signed, and frame_len is L.
+  // The port time is formed at extraction, with the port fields of that cycle.
   typedef struct packed {
     logic [EXT_W-1:0]  ext_seq;
     logic [SLOT_W-1:0] slot;
@@ -62,7 +62,7 @@ package sps_shaper_pkg;
     logic [TIME_W-1:0] release_time;
     logic [PROD_W-1:0] period;
     logic [PEAK_W-1:0] peak;
-    logic [PROD_W-1:0] port_time;
+    logic [LEN_W-1:0]  frame_len;
   } buffer_t;
 
   // Packet in the EDD queue
@@ -72,7 +72,7 @@ package sps_shaper_pkg;
     logic [LEN_W-1:0]  length;
     logic [PROD_W-1:0] period;
     logic [PEAK_W-1:0] peak;
-    logic [PROD_W-1:0] port_time;
+    logic [LEN_W-1:0]  frame_len;
   } sched_t;
 
   typedef struct packed {
@@ -184,9 +184,8 @@ package sps_shaper_pkg;
     logic                     near_reset;
     logic                     near_b;
     logic [REG_PLACES-1:0]    near_release;
-    stime_t                   a_keep;
-    stime_t                   a_reset;
-    stime_t                   b;
+    logic [TIME_W-1:0]        g_next;
+    logic [TIME_W-1:0]        tdt_ceil;
     logic [IDD_W-1:0]         idd_keep;
     logic [IDD_W-1:0]         idd_reset;
     logic [DUE_W-1:0]         due_keep;

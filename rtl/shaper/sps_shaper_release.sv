@@ -6,11 +6,10 @@ module sps_shaper_release
   import sps_pkg::*;
   import sps_shaper_pkg::*;
 (
-  input logic                     clk_i,
-  input logic                     rst_ni,
-  input logic                     init_busy_i,
-  input logic        [FLOW_W-1:0] init_addr_i,
-  input global_cfg_t              cfg_i,
+  input logic              clk_i,
+  input logic              rst_ni,
+  input logic              init_busy_i,
+  input logic [FLOW_W-1:0] init_addr_i,
 
   // Parameter writes
   input  logic                      param_valid_i,
@@ -83,17 +82,26 @@ module sps_shaper_release
   logic signed  [PROD_INT_W+1:0] gap_q;
   logic         [     TAU_W-1:0] delta;
 
+  logic                          nominal_valid;
+  logic                          unused_nominal_valid;
+
   sps_shaper_mul u_nominal_period (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (param_q[0].valid),
     .length_i (nominal_q),
     .rate_i   (param_rate_t_q),
+    .valid_o  (nominal_valid),
     .product_o(nominal_period)
   );
 
   sps_shaper_mul u_nominal_peak (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (param_q[0].valid),
     .length_i (nominal_q),
     .rate_i   (param_rate_x_q),
+    .valid_o  (unused_nominal_valid),
     .product_o(nominal_peak)
   );
 
@@ -154,44 +162,25 @@ module sps_shaper_release
   end
 
   // ===========================================================================
-  // Port configuration
-  // ===========================================================================
-
-  // The port fields are registered before the multiplier, because the
-  // configuration input arrives late in the cycle. A change applies to
-  // packets released one cycle later.
-  logic [RATE_W-1:0] port_rate_q;
-  logic [       7:0] overhead_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_rate_q <= '0;
-      overhead_q  <= '0;
-    end else begin
-      port_rate_q <= cfg_i.port_rate;
-      overhead_q  <= cfg_i.port_overhead;
-    end
-  end
-
-  // ===========================================================================
   // Products of a released packet
   // ===========================================================================
 
-  // Frame length, then L x rate_t, L x rate_x and (L + overhead) x port rate,
-  // so the departure feedback needs no multiplier.
+  // Frame length, then L x rate_t and L x rate_x, so the departure feedback
+  // needs no multiplier
   typedef struct packed {
     logic     valid;
     release_t rel;
   } release_stage_t;
 
   release_stage_t              rel_q        [5];
-  logic           [ LEN_W-1:0] frame_len_q;
-  logic           [ LEN_W-1:0] wire_len_q;
+  logic           [ LEN_W-1:0] frame_len_q  [3];
   logic           [RATE_W-1:0] rate_x_q;
   logic           [RATE_W-1:0] rate_t_q;
+  logic                        product_in;
+  logic                        product_valid;
+  logic                        unused_peak_valid;
   logic           [PROD_W-1:0] period;
   logic           [PROD_W-1:0] peak_product;
-  logic           [PROD_W-1:0] port_time;
   logic           [PEAK_W-1:0] peak;
   logic           [ LEN_W-1:0] frame_len;
 
@@ -199,31 +188,33 @@ module sps_shaper_release
                    + LEN_W'(rate_rd_data.vlan_en ? VLAN_HEADER : PLAIN_HEADER);
 
   always_ff @(posedge clk_i) begin
-    frame_len_q <= frame_len;
-    wire_len_q  <= frame_len + LEN_W'(overhead_q);
-    rate_x_q    <= rate_rd_data.rate_x;
-    rate_t_q    <= rate_rd_data.rate_t;
+    frame_len_q[0] <= frame_len;
+    frame_len_q[1] <= frame_len_q[0];
+    frame_len_q[2] <= frame_len_q[1];
+    rate_x_q       <= rate_rd_data.rate_x;
+    rate_t_q       <= rate_rd_data.rate_t;
   end
+
+  assign product_in = rel_q[1].valid && !rel_q[1].rel.is_cmd;
 
   sps_shaper_mul u_period (
     .clk_i    (clk_i),
-    .length_i (frame_len_q),
+    .rst_ni   (rst_ni),
+    .valid_i  (product_in),
+    .length_i (frame_len_q[0]),
     .rate_i   (rate_t_q),
+    .valid_o  (product_valid),
     .product_o(period)
   );
 
   sps_shaper_mul u_peak (
     .clk_i    (clk_i),
-    .length_i (frame_len_q),
+    .rst_ni   (rst_ni),
+    .valid_i  (product_in),
+    .length_i (frame_len_q[0]),
     .rate_i   (rate_x_q),
+    .valid_o  (unused_peak_valid),
     .product_o(peak_product)
-  );
-
-  sps_shaper_mul u_port_time (
-    .clk_i    (clk_i),
-    .length_i (wire_len_q),
-    .rate_i   (port_rate_q),
-    .product_o(port_time)
   );
 
   // ceil(L x rate_x) - LAMBDA_NS, kept signed
@@ -256,7 +247,7 @@ module sps_shaper_release
           release_time: rel_q[3].rel.release_time,
           period: period,
           peak: peak,
-          port_time: port_time
+          frame_len: frame_len_q[2]
       };
 
       event_valid_o <= rel_q[3].valid && (!rel_q[3].rel.is_cmd
@@ -278,13 +269,12 @@ module sps_shaper_release
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i.rx_enable, cfg_i.buf_base, cfg_i.egress_latency,
-                           cfg_i.resync_k, cfg_i.stale_window, cfg_i.leg_holdoff,
-                           cfg_i.map_limit, param_i.ring_base, param_i.ring_log,
-                           param_i.tick, param_i.delay, param_i.dst_mac, param_i.src_mac,
-                           param_i.vlan_pcp, param_i.vlan_vid, param_i.src_ip,
-                           param_i.dst_ip, param_i.dscp, param_i.src_port,
-                           param_i.dst_port, param_i.ssrc, nominal_period[FRAC_W-1:0]};
+  assign unused_inputs = ^{param_i.ring_base, param_i.ring_log, param_i.tick, param_i.delay,
+                           param_i.dst_mac, param_i.src_mac, param_i.vlan_pcp,
+                           param_i.vlan_vid, param_i.src_ip, param_i.dst_ip, param_i.dscp,
+                           param_i.src_port, param_i.dst_port, param_i.ssrc,
+                           nominal_period[FRAC_W-1:0], unused_nominal_valid,
+                           unused_peak_valid};
 
   // ===========================================================================
   // Assertions
@@ -295,6 +285,8 @@ module sps_shaper_release
       release_valid_i && !release_i.is_cmd |-> (release_i.length >= LEN_W'(MIN_DGRAM_BYTES)) && (release_i.length <= LEN_W'(MAX_DGRAM_BYTES)))
   `SPS_ASSERT(a_release_no_param_clash,
               release_valid_i && param_valid_i |-> release_i.flow != param_flow_i)
+  `SPS_ASSERT(a_release_products_aligned, product_valid == (rel_q[3].valid && !rel_q[3].rel.is_cmd))
+  `SPS_ASSERT(a_release_nominal_aligned, nominal_valid == param_q[2].valid)
   `SPS_ASSERT_KNOWN(a_release_valid_known, release_valid_i)
   `SPS_ASSERT_KNOWN(a_param_valid_known, param_valid_i)
 
