@@ -297,6 +297,10 @@ class Env:
     def sys_time(self, cycle):
         return self.sys_start + cycle * SYS_NUM // SYS_DEN
 
+    def sys_time_port(self, cycle):
+        """sys_time_i, which wraps at 64 bits while now keeps counting."""
+        return self.sys_time(cycle) & ((1 << 64) - 1)
+
     def now(self, cycle):
         """now in a cycle: sys_time of the previous cycle, whole ns."""
         if self.reset_edge is None or cycle <= self.reset_edge + 1:
@@ -316,12 +320,12 @@ class Env:
         while True:
             await RisingEdge(self.dut.clk_i)
             self.cycle += 1
-            self.dut.sys_time_i.value = self.sys_time(self.cycle)
+            self.dut.sys_time_i.value = self.sys_time_port(self.cycle)
 
     async def start(self, reset_cycles=8):
         dut = self.dut
         dut.rst_ni.value = 0
-        dut.sys_time_i.value = self.sys_time(0)
+        dut.sys_time_i.value = self.sys_time_port(0)
         for leg in range(2):
             getattr(dut, f"rx{leg}_axis_tvalid_i").value = 0
             getattr(dut, f"rx{leg}_axis_tlast_i").value = 0

@@ -161,3 +161,22 @@ async def class_one_leaves_first(dut):
         group = order[start_index:start_index + 6]
         classes = [flow % 2 for flow in group]
         assert classes == sorted(classes), f"departure classes {classes}"
+
+
+@cocotb.test()
+async def system_time_wrap(dut):
+    """The integer part of sys_time_i wraps while packets are in flight."""
+    wrap_ns = 1 << 48
+    flows = [make_flow(flow, payload=90 + 20 * flow, class_two=flow % 2) for flow in (5, 6)]
+    env = Env(dut, sys_start_ns=wrap_ns - 120_000)
+    cfg = config()
+    registers = await bring_up(env, cfg, flows)
+    scoreboard = Scoreboard(env, cfg, flows, dut._log)
+    scoreboard.ready_cycle = env.ready_cycle
+    first = env.time_of_ns(wrap_ns - 3_000)
+    assert first > env.cycle + 50, "bring-up passed the wrap"
+    schedule = paced(flows, 40, 48, first, skew=(0, 60))
+    await run_schedule(env, spaced(schedule))
+    assert env.now(env.cycle) > wrap_ns + 3_000, "the run ended before the wrap"
+    await check_all(env, scoreboard, registers, capture=BUILD / "system_time_wrap.pcap")
+
