@@ -143,10 +143,15 @@ class Merge:
             self._leg_order(state, leg, decision)
             return decision
         if wrap(ext - state.base, 32) >= ring:
+            if wrap(ext - state.high, 32) < ring:
+                return Decision(TOO_FAR, flow, leg, ext)
             return self._candidate(flow, state, leg, seq, ssrc, arrival, ext, TOO_FAR, False)
 
         # Row 8: in window
         return self._in_window(flow, state, leg, ext, arrival)
+
+    def run_length(self, flow):
+        return min(self.config.effective_k, self.params[flow].ring_size)
 
     @staticmethod
     def extend(state, seq):
@@ -161,7 +166,7 @@ class Merge:
         return 1 <= below <= ring
 
     def _candidate(self, flow, state, leg, seq, ssrc, arrival, ext, reason, late):
-        k = self.config.effective_k
+        k = self.run_length(flow)
         run = state.runs[leg]
         if run is not None and run.ssrc == ssrc and run.last == wrap(seq - 1, 16):
             run.last = seq

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_merge.py : sequence extension, window, resync and stale tests
+# test_model_merge.py : sequence extension, window, resync and stale tests
 # =============================================================================
 
 from sps_model import merge as m
@@ -223,3 +223,85 @@ def test_free_of_an_unclaimed_slot_changes_no_count():
     assert merge.free(FLOW, 31, merge.slot_of(FLOW, 31), True) == 0
     assert merge.claimed_count[FLOW] == 1
     assert merge.flows[FLOW].base == 32
+
+
+# =============================================================================
+# Too-far candidates and run length
+# =============================================================================
+
+def held_ring(merge):
+    """Packet 100 waits in the regulator; 101 to 113 are written, so B = 100 and H = 113."""
+    feed(merge, [(0, seq, 1) for seq in range(100, 114)])
+    state = merge.flows[FLOW]
+    assert (state.base, state.high) == (100, 113)
+
+
+def test_too_far_near_high_is_no_candidate():
+    merge = setup(ring_log=4, resync_k=2)
+    held_ring(merge)
+    ahead = feed(merge, [(0, 116, 1), (0, 117, 1)], now=100)
+    assert [decision.kind for decision in ahead] == [m.TOO_FAR, m.TOO_FAR]
+    assert not any(decision.resync for decision in ahead)
+    assert not merge.flows[FLOW].prev_valid and merge.flows[FLOW].runs == [None, None]
+    lagging = feed(merge, [(1, 114, 1), (1, 115, 1)], now=200)
+    assert [decision.kind for decision in lagging] == [m.ACCEPT, m.ACCEPT]
+    assert [decision.ext for decision in lagging] == [114, 115]
+
+
+def test_too_far_candidate_bound_is_n_above_high():
+    merge = setup(ring_log=4, resync_k=2)
+    feed(merge, [(0, 100, 1), (0, 101, 1)])
+    near = feed(merge, [(0, 116, 1)], now=10)[0]
+    assert near.kind == m.TOO_FAR and merge.flows[FLOW].runs[0] is None
+    far = feed(merge, [(0, 117, 1)], now=20)[0]
+    assert far.kind == m.TOO_FAR and merge.flows[FLOW].runs[0] == m.Run(1, 117, 1)
+
+
+def test_too_far_non_candidate_leaves_run_untouched():
+    merge = setup(ring_log=4, resync_k=2)
+    held_ring(merge)
+    decisions = feed(merge, [(0, 200, 1), (0, 117, 1), (0, 201, 1)], now=100)
+    assert [decision.kind for decision in decisions[:2]] == [m.TOO_FAR, m.TOO_FAR]
+    assert not decisions[1].resync
+    assert decisions[2].resync and decisions[2].ext == 115
+
+
+def test_new_ssrc_and_far_late_stay_candidates_near_high():
+    merge = setup(ring_log=4, resync_k=2)
+    held_ring(merge)
+    restart = feed(merge, [(0, 7, 2), (0, 8, 2)], now=100)
+    assert restart[1].resync and restart[1].ext == 115
+    merge = setup(ring_log=4, resync_k=2, leg_holdoff=50)
+    held_ring(merge)
+    late = feed(merge, [(1, 83, 1), (1, 84, 1)], now=100)
+    assert late[0].kind == m.LATE and late[1].resync and late[1].ext == 115
+
+
+def test_run_length_is_capped_by_ring_size():
+    merge = setup(ring_log=2, resync_k=6)
+    feed(merge, [(0, 10, 1)])
+    release_all(merge)
+    decisions = feed(merge, [(0, 50, 2), (0, 51, 2), (0, 52, 2), (0, 53, 2)], now=10)
+    assert [decision.resync for decision in decisions] == [False, False, False, True]
+    assert decisions[3].kind == m.ACCEPT and decisions[3].ext == 14
+
+
+def test_ring_of_one_resyncs_on_first_candidate():
+    merge = setup(ring_log=0, resync_k=3)
+    feed(merge, [(0, 10, 1)])
+    release_all(merge)
+    decision = feed(merge, [(0, 70, 2)], now=10)[0]
+    assert decision.resync and decision.kind == m.ACCEPT and decision.ext == 11
+
+
+def test_flow_stops_when_no_number_of_the_window_is_read():
+    # Section 17.2: B cannot move, and each resync lands beyond the window again.
+    merge = setup(ring_log=2, resync_k=2)
+    feed(merge, [(0, seq, 1) for seq in range(10, 14)])
+    for slot, claim in enumerate(merge.claimed):
+        if claim is not None:
+            merge.free(FLOW, claim[1], slot, False)
+    decisions = feed(merge, [(0, seq, 1) for seq in range(14, 60)], now=100)
+    assert all(decision.kind == m.TOO_FAR for decision in decisions)
+    assert [decision.ext for decision in decisions if decision.resync] == [15] * 14
+    assert merge.flows[FLOW].base == 10
