@@ -77,6 +77,17 @@ test:
 test/%:
 	env -u COVERAGE $(PYTHON) -m pytest -q dv/$*
 
+# The top level is built once, then each of its modules runs as a session of
+# its own on that build, in the order of the runner's list
+TOP_MODULES = $(shell PYTHONPATH=dv $(PYTHON) dv/tb/top/test_top.py --modules)
+
+test/tb/top:
+	env -u COVERAGE PYTHONPATH=dv $(PYTHON) dv/tb/top/test_top.py
+	$(MAKE) --no-print-directory -k -O $(addprefix test-top/,$(TOP_MODULES))
+
+test-top/%:
+	env -u COVERAGE SPS_TOP_PREBUILT=1 $(PYTHON) -m pytest -q dv/tb/top -k "$*"
+
 # The same suites with the longer variants of the tests that have them
 test-long:
 	$(MAKE) --no-print-directory test SPS_LONG=1 COVERAGE=0

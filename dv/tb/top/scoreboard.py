@@ -15,15 +15,24 @@ from sps_model.merge import ACCEPT, DUPLICATE
 from traffic import tshark_fields, write_capture
 
 # A packet can be skipped only while its write is still in flight when the
-# deadline of a later present packet passes. Its write completes at most
-# 2.1 us after its first beat: 69 ns of reception (33 beats), 1.5 us in the
-# leg buffer behind the write stall that the buffer is sized to absorb, and
+# deadline of a later present packet passes (Section 17.1). Its write completes
+# at most 2.1 us after its first beat: 69 ns of reception (33 beats), 1.5 us in
+# the leg buffer behind the write stall that the buffer is sized to absorb, and
 # the 500 ns write response of the slowest memory the tests program. A run
-# that exceeds this fails. The margin adds 0.1 us for the playout pipeline
-# and 0.8 us because the model completes every write after one fixed latency.
-# Outside the margin the block must deliver exactly what the model delivers.
+# that exceeds this fails. Below that bound the delivery check takes each
+# packet's own write completion, in the block and in the model, and adds the
+# playout pipeline from the write response to the evaluation, 0.1 us. A packet
+# whose later write still falls that close to the earliest deadline of a later
+# packet of its flow may leave or be discarded. Every other accepted packet
+# must be delivered exactly as the model delivers it.
 WRITE_BOUND_NS = 2_100
-DELIVERY_MARGIN_NS = 3_000
+PLAYOUT_GUARD_NS = 100
+MODEL_WRITE_NS = 200
+
+# Write responses that complete a write (Section 3.4)
+OKAY = 0
+EXOKAY = 1
+SUCCESS = (OKAY, EXOKAY)
 
 # A packet counts as waiting in the scheduler once both its entry in the model
 # and the departure of its flow's previous packet lie this far before the
@@ -54,6 +63,7 @@ class Scoreboard:
         self.removed = set()
         self.parsed = {}
         self.same_cycle_pairs = {}
+        self.model_written = {}
 
     def error(self, text):
         self.errors.append(text)
@@ -69,7 +79,15 @@ class Scoreboard:
     # =========================================================================
 
     def run_model(self, keys=None, start_enabled=True):
-        model = Block(self.config, Latencies(write=200, read=600))
+        model = Block(self.config, Latencies(write=MODEL_WRITE_NS, read=600))
+        self.model_written = {}
+        written = model._on_written
+
+        def record_written(accepted):
+            self.model_written[id(accepted)] = model.now
+            written(accepted)
+
+        model._on_written = record_written
         for flow in self.flows.values():
             model.set_params(flow.flow, flow.params)
             for leg in range(2):
@@ -235,7 +253,7 @@ class Scoreboard:
         flow = int.from_bytes(ip[22:24], "big") - 20000
         return flow if flow in self.flows else None
 
-    def check_delivery(self, margin_ns=DELIVERY_MARGIN_NS, required=True):
+    def check_delivery(self, guard_ns=PLAYOUT_GUARD_NS, required=True):
         model = self.model
         expected = defaultdict(list)
         for item in model.accepted:
@@ -263,18 +281,30 @@ class Scoreboard:
 
         if not required:
             return
-        self.check_write_bound()
+        written = self.check_write_bound()
         sent = {(item.flow, item.ext) for items in self.matched.values() for item, _ in items}
         wanted = {(item.flow, item.ext) for item in model.sent}
-        close = 0
+        close = defaultdict(int)
+        checked = 0
         for flow, items in expected.items():
-            for item in items:
+            # Earliest deadline among the later packets of the flow
+            later = [None] * len(items)
+            earliest = None
+            for index in range(len(items) - 1, -1, -1):
+                later[index] = earliest
+                deadline = items[index].deadline
+                if deadline is not None and (earliest is None or deadline < earliest):
+                    earliest = deadline
+            for item, passed in zip(items, later):
                 key = (flow, item.ext)
                 if key in self.removed:
                     continue
-                if item.deadline is not None and item.arrival + margin_ns > item.deadline:
-                    close += 1
+                done = max(written.get(id(item), item.arrival + WRITE_BOUND_NS),
+                           self.model_written.get(id(item), item.arrival))
+                if passed is not None and done + guard_ns > passed:
+                    close[flow] += 1
                     continue
+                checked += 1
                 if key in wanted and key not in sent:
                     self.error(f"flow {flow}: ext {item.ext} (seq {item.seq}) accepted at "
                                f"{item.arrival} with deadline {item.deadline} never transmitted")
@@ -282,12 +312,19 @@ class Scoreboard:
                     self.error(f"flow {flow}: ext {item.ext} (seq {item.seq}) accepted at "
                                f"{item.arrival} with deadline {item.deadline} transmitted, "
                                f"the model discards it")
-        if close:
-            self.log.info("%d accepted packets arrived within %d ns of their deadline and may "
-                          "leave or be discarded", close, margin_ns)
+        for flow, count in sorted(close.items()):
+            self.log.info("flow %d: %d accepted packets were written within %d ns of a later "
+                          "packet's deadline and may leave or be discarded", flow, count, guard_ns)
+        if sum(close.values()) and not checked:
+            self.error(f"delivery check empty: all {sum(close.values())} accepted packets were "
+                       f"written too close to a later deadline, so DELAY leaves nothing to check")
 
     def check_write_bound(self):
-        """Arrival to write completion of each accepted packet, the premise of the margin."""
+        """Arrival to write completion of each accepted packet, the premise of the margin.
+
+        Returns the write completion time of each accepted packet, by the id
+        of its model item.
+        """
         base = self.config.buf_base
         done = defaultdict(list)
         for burst in self.env.aw:
@@ -296,16 +333,19 @@ class Scoreboard:
                 key = ((burst.address - base) // 2048, bytes(burst.data[:length]))
                 done[key].append(self.env.now(burst.done_cycle))
         worst = 0
+        written = {}
         for item in self.model.accepted:
             times = done.get((item.slot, bytes(item.datagram)))
             if not times:
                 continue
-            latency = times.pop(0) - item.arrival
+            written[id(item)] = times.pop(0)
+            latency = written[id(item)] - item.arrival
             worst = max(worst, latency)
             if latency > WRITE_BOUND_NS:
                 self.error(f"flow {item.flow}: ext {item.ext} written {latency} ns after its "
                            f"arrival, beyond the {WRITE_BOUND_NS} ns the delivery margin assumes")
         self.log.info("arrival to write completion: at most %d ns", worst)
+        return written
 
     def check_deadlines(self, latency):
         """No frame leaves before its deadline plus the egress hold."""
@@ -415,7 +455,6 @@ class Scoreboard:
                 ring_of[slot] = flow.flow
 
         # Writes
-        written = {}
         for burst in self.env.aw:
             offset = burst.address - base
             if offset % 2048:
@@ -435,8 +474,6 @@ class Scoreboard:
             if any(strobe != (1 << 64) - 1 for strobe in strobes[:-1]):
                 self.error(f"slot {slot}: partial strobes before the last beat")
             seen[flow].append((slot, burst.data[:length]))
-            if burst.resp == 0:
-                written[slot] = burst
         for flow, items in expected.items():
             observed = seen.get(flow, [])
             wanted = [(item.slot, item.datagram) for item in items]
@@ -454,7 +491,7 @@ class Scoreboard:
         # Reads only after a completed write since the previous read
         events = []
         for burst in self.env.aw:
-            if burst.resp == 0 and burst.done_cycle is not None:
+            if burst.resp in SUCCESS and burst.done_cycle is not None:
                 events.append((burst.done_cycle, 0, (burst.address - base) // 2048))
         for burst in self.env.ar:
             events.append((burst.cycle, 1, (burst.address - base) // 2048))
@@ -468,7 +505,7 @@ class Scoreboard:
                 fresh.discard(slot)
 
         # Each read belongs to the ring of the flow transmitted from it
-        readable = [burst for burst in self.env.ar if burst.resp in (0, None)]
+        readable = [burst for burst in self.env.ar if burst.resp in SUCCESS + (None,)]
         for burst, frame in zip(readable, self.env.tx):
             slot = (burst.address - base) // 2048
             flow = self.flow_of(frame)

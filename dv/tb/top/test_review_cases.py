@@ -35,12 +35,15 @@ def at(flow, seq, cycle, leg=0, origin=0):
 
 async def held_packet_case(dut, ring_log, first, held, last_in_burst):
     """held waits for G, held + 2 is released past a skipped held + 1, whose
-    late copy is discarded, then held + N arrives and must be delivered.
+    late copy is discarded, and leg 0's held + N arrives while B is still
+    held. That copy is too far and starts no resync. Leg 1's copy of held + N
+    comes after held has been read and is delivered in order.
     """
     size = 1 << ring_log
     flow = make_flow(150 + ring_log, ring_log=ring_log, ring_base=4096, delay=1_000,
                      rate_x=0.01, rate_t=HOLD_RATE_T, tau=HOLD_TAU)
-    env, registers, scoreboard = await start(dut, [flow])
+    # With a run length of 1, a too-far packet that started a run would resync at once
+    env, registers, scoreboard = await start(dut, [flow], resync_k=1)
     interval = ns_to_cycles(6_000)
     origin = env.cycle + 50
     schedule = []
@@ -66,10 +69,17 @@ async def held_packet_case(dut, ring_log, first, held, last_in_burst):
     late_cycle = max(burst_cycle, release_cycle) + ns_to_cycles(400)
     schedule.append(at(flow, held + 1, late_cycle, leg=1, origin=origin))
 
-    # held + N after the discard, while held still waits for G
+    # held + N on leg 0 after the discard, while held still waits for G
     target = held + size
     target_cycle = late_cycle + ns_to_cycles(600)
-    schedule.append(at(flow, target, target_cycle, origin=origin))
+    early = at(flow, target, target_cycle, origin=origin)
+    schedule.append(early)
+
+    # The same packet on leg 1 once held has left and B has moved past it.
+    # held departs about L x RATE_T after the one before it, some 2 us after
+    # the early copy.
+    lagging_cycle = target_cycle + ns_to_cycles(5_000)
+    schedule.append((lagging_cycle, 1, early[2], False))
 
     # The flow goes on once the regulator has drained
     tail_cycle = target_cycle + ns_to_cycles(int((size + 2) * 124 * HOLD_RATE_T) + 4_000)
@@ -78,15 +88,19 @@ async def held_packet_case(dut, ring_log, first, held, last_in_burst):
         tail_cycle += interval
     await run_schedule(env, spaced(schedule), drain_ns=int(8 * 124 * HOLD_RATE_T))
 
-    # The case was reached as stated: the held packet is read after the target arrived
+    # The case was reached as stated
     port = flow_port_seqs(env, scoreboard, flow.flow)
     seqs = [seq for seq, _ in port]
     held_slot = (scoreboard.config.buf_base >> 11) + flow.params.ring_base + held % size
-    reads = [burst.cycle for burst in env.ar
+    reads = [burst for burst in env.ar
              if burst.address >> 11 == held_slot and burst.cycle > held_cycle]
     assert reads, f"held packet {held} never read, port {seqs}"
-    assert reads[0] > target_cycle, \
-        f"held packet {held} read at cycle {reads[0]}, before {target} was sent at {target_cycle}"
+    assert reads[0].cycle > target_cycle, \
+        f"held packet {held} read at cycle {reads[0].cycle}, before {target} was sent at " \
+        f"{target_cycle}"
+    assert reads[0].done_cycle is not None and reads[0].done_cycle < lagging_cycle, \
+        f"held packet {held} read until cycle {reads[0].done_cycle}, after the copy of " \
+        f"{target} on leg 1 was sent at {lagging_cycle}"
     before_slot = (scoreboard.config.buf_base >> 11) + flow.params.ring_base + (held - 1) % size
     before = [burst.done_cycle for burst in env.ar
               if burst.address >> 11 == before_slot and burst.cycle > held_cycle - interval]
@@ -94,7 +108,7 @@ async def held_packet_case(dut, ring_log, first, held, last_in_burst):
         f"packet {held - 1} read at {before}, not before the burst at {burst_start}"
     assert held + 1 not in seqs, f"late copy of {held + 1} was sent"
 
-    # Every packet of leg 0 is delivered once, in order
+    # Every packet but held + 1 is delivered once, in order
     errors = []
     if seqs != sorted(set(seqs)):
         errors.append(f"port order {seqs}")
@@ -102,15 +116,24 @@ async def held_packet_case(dut, ring_log, first, held, last_in_burst):
     missing = [seq for seq in sent if seq not in seqs]
     if missing:
         errors.append(f"{missing} never sent, port {seqs}")
-    discarded = await registers.counter(Group.FLOW, Flow.DISCARDED, 0, flow.flow)
-    if discarded != 1:
-        errors.append(f"FC_DISCARDED {discarded}, the late copy of {held + 1} only")
-    drops = {index.name: await registers.counter(Group.FLOW_LEG, index, 0, flow.flow)
-             for index in (FlowLeg.OVERRUN, FlowLeg.TOO_FAR, FlowLeg.DUPLICATE)}
-    drops["RESYNC"] = await registers.counter(Group.FLOW, Flow.RESYNC, 0, flow.flow)
+
+    # Leg 0's copy of held + N too far, leg 1's accepted, no resync
+    counts = {}
+    for leg in range(2):
+        for index in (FlowLeg.ACCEPTED, FlowLeg.TOO_FAR, FlowLeg.OVERRUN, FlowLeg.DUPLICATE):
+            counts[f"{index.name}[{leg}]"] = await registers.counter(Group.FLOW_LEG, index, leg,
+                                                                      flow.flow)
+    for index in (Flow.RESYNC, Flow.DISCARDED):
+        counts[index.name] = await registers.counter(Group.FLOW, index, 0, flow.flow)
+    wanted = {"TOO_FAR[0]": 1, "TOO_FAR[1]": 0, "OVERRUN[0]": 0, "OVERRUN[1]": 0,
+              "DUPLICATE[0]": 0, "DUPLICATE[1]": 0, "ACCEPTED[1]": 2,
+              "RESYNC": 0, "DISCARDED": 1}
+    wrong = {name: counts[name] for name, value in wanted.items() if counts[name] != value}
+    if wrong:
+        errors.append(f"counters {wrong}, expected {({name: wanted[name] for name in wrong})}")
     if errors:
-        errors.append(f"leg 0 counts {drops}")
-    dut._log.info("port %s, FC_DISCARDED %d, %s", seqs, discarded, drops)
+        errors.append(f"counts {counts}")
+    dut._log.info("port %s, %s", seqs, counts)
     try:
         await check_all(env, scoreboard, registers)
     except AssertionError as error:
@@ -120,13 +143,13 @@ async def held_packet_case(dut, ring_log, first, held, last_in_burst):
 
 @cocotb.test()
 async def held_packet_ring_of_4(dut):
-    """Review finding T3 at N = 4: 14 arrives while 10 waits for G and is delivered."""
+    """Review finding T3 at N = 4: 14 is too far while 10 waits, its leg 1 copy is delivered."""
     await held_packet_case(dut, 2, 5, 10, 13)
 
 
 @cocotb.test()
 async def held_packet_ring_of_16(dut):
-    """Review finding T3 at N = 16: 116 arrives while 100 waits in the shaper and is delivered."""
+    """Review finding T3 at N = 16: 116 is too far while 100 waits, its leg 1 copy is delivered."""
     await held_packet_case(dut, 4, 96, 100, 115)
 
 

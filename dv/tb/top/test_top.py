@@ -16,9 +16,10 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 MODEL = ROOT / "dv" / "model"
 
-QUICK_MODULES = ["test_registers", "test_datapath", "test_merge_cases", "test_errors",
-                 "test_reset", "test_scheduling", "test_review_cases", "test_full_scale",
-                 "test_line_rate"]
+# Longest first, so that parallel sessions finish together
+QUICK_MODULES = ["test_line_rate", "test_full_scale", "test_merge_cases", "test_errors",
+                 "test_review_cases", "test_datapath", "test_reset", "test_scheduling",
+                 "test_registers"]
 
 
 # =============================================================================
@@ -77,8 +78,7 @@ def cases(modules):
             for name in cocotb_testcases(module)]
 
 
-@pytest.fixture(scope="session")
-def top_build():
+def build_top():
     directory = build_dir()
     runner = TopVerilator()
     runner.build(
@@ -92,6 +92,15 @@ def top_build():
         timescale=("1ns", "1ps"),
     )
     return runner, directory
+
+
+@pytest.fixture(scope="session")
+def top_build():
+    # Sessions that run one module each share a build made beforehand, so
+    # that they do not run the compiler on one folder at the same time
+    if os.environ.get("SPS_TOP_PREBUILT", "") not in ("", "0"):
+        return TopVerilator(), build_dir()
+    return build_top()
 
 
 # =============================================================================
@@ -129,3 +138,13 @@ def run_case(top_build, module, name):
 @pytest.mark.parametrize("module,name", cases(QUICK_MODULES))
 def test_top(top_build, module, name):
     run_case(top_build, module, name)
+
+
+if __name__ == "__main__":
+    import sys
+
+    if sys.argv[1:] == ["--modules"]:
+        print(" ".join(QUICK_MODULES))
+    else:
+        build_top()
+
