@@ -4,11 +4,13 @@ error_bmc: error bmc
 axi_bmc: axi bmc
 space_bmc: space bmc
 credit_bmc: credit bmc
+credit_deep: credit bmc
 cover
 
 [options]
 # A one-beat write needs 7 cycles from its decision to its WRITTEN, so the
-# bounds hold several overlapping decisions, writes and responses
+# bounds hold several overlapping decisions, writes and responses. The deep
+# task runs outside CI.
 timeout 600
 vcd_sim on
 bmc: mode bmc
@@ -16,12 +18,18 @@ written: depth 10
 error: depth 10
 axi: depth 11
 space: depth 10
-credit: depth 20
+credit_bmc: depth 14
+credit_deep: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+written: smtbmc yices
+error: smtbmc yices
+space: smtbmc yices
+axi: abc bmc3
+credit: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -I rtl/common rtl/pkg/sps_pkg.sv rtl/common/sps_ram_1r1w.sv rtl/common/sps_fifo.sv rtl/ingress/sps_ram_fifo.sv rtl/ingress/sps_buffer_writer.sv sps_buffer_writer_props.sv --top sps_buffer_writer_props

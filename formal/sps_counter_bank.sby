@@ -1,19 +1,24 @@
 [tasks]
 bmc
+bmc_deep
 cover
 
 [options]
-# The bound covers reset, 4 cycles of initialization and 12 cycles of events,
-# reads and clears, four times the depth of the forwarding pipeline
+# The bound covers reset, 4 cycles of initialization and 9 cycles of events,
+# reads and clears, three times the depth of the forwarding pipeline. The deep
+# task, outside CI, runs 12 such cycles.
 timeout 600
 vcd_sim on
 bmc: mode bmc
-bmc: depth 17
+bmc: depth 14
+bmc_deep: mode bmc
+bmc_deep: depth 17
 cover: mode cover
 cover: depth 16
 
 [engines]
 bmc: abc bmc3
+bmc_deep: abc bmc3
 cover: smtbmc yices
 
 [script]

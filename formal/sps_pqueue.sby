@@ -2,19 +2,26 @@
 group_bmc: group bmc
 spread_bmc: spread bmc
 branches_bmc: branches bmc
+group_deep: group deep
+spread_deep: spread deep
+branches_deep: branches deep
 group_cover: group cover
 branches_cover: branches cover
 
 [options]
 # Initialization takes LEAVES/8 cycles and an update shows 9 cycles after it
-# is taken, so each bound leaves room for two or three pops and the updates
-# racing them
+# is taken. The bounds leave room for one or two pops and the updates racing
+# them, and those of the deep tasks, which run outside CI, for two or three.
 timeout 600
 vcd_sim on
 bmc: mode bmc
-group_bmc: depth 26
-spread_bmc: depth 30
-branches_bmc: depth 36
+group_bmc: depth 22
+spread_bmc: depth 22
+branches_bmc: depth 26
+deep: mode bmc
+group_deep: depth 26
+spread_deep: depth 30
+branches_deep: depth 36
 cover: mode cover
 group_cover: depth 28
 branches_cover: depth 32

@@ -1,15 +1,20 @@
 [tasks]
 shared_bmc: shared bmc
 apart_bmc: apart bmc
+shared_deep: shared deep
+apart_deep: apart deep
 shared_cover: shared cover
 
 [options]
-# The bound covers 4 cycles of initialization and 15 operations, whose
-# results and counts show 4 and 6 cycles later
+# The bound covers 4 cycles of initialization and 11 operations, whose
+# results and counts show 4 and 6 cycles later. The deep tasks, outside CI,
+# run 15 operations.
 timeout 600
 vcd_sim on
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
+deep: mode bmc
+deep: depth 20
 cover: mode cover
 cover: depth 20
 

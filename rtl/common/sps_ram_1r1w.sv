@@ -16,6 +16,8 @@ module sps_ram_1r1w #(
   input  logic [WIDTH-1:0]  wr_data_i
 );
 
+`include "sps_assert.svh"
+
   // Read data follows the address by one cycle. A read of the address
   // written in the same cycle returns the old contents, so callers that
   // need the new value forward it themselves.
@@ -211,6 +213,42 @@ module sps_ram_1r1w #(
     assign rd_word   = row_word[rd_row_q];
     assign rd_data_o = rd_word[WIDTH-1:0];
 
+    // Reference array
+`ifdef SPS_ASSERTIONS_ON
+    logic [WIDTH-1:0] shadow_q       [DEPTH];
+    bit               written_q      [DEPTH];
+    logic [WIDTH-1:0] expect_q;
+    bit               expect_valid_q;
+
+    always @(posedge clk_i) begin
+      if (wr_en_i) begin
+        shadow_q[wr_addr_i]  <= wr_data_i;
+        written_q[wr_addr_i] <= 1'b1;
+      end
+      if (rd_en_i) begin
+        expect_q       <= shadow_q[rd_addr_i];
+        expect_valid_q <= written_q[rd_addr_i];
+      end
+    end
+`endif
+
+    // The tiles must return the old word on a collision and hold their data
+    `SPS_ASSERT(a_ram_read_data, expect_valid_q |-> rd_data_o == expect_q, clk_i, 1'b1)
+
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  if (DEPTH != (1 << ADDR_W)) begin : g_range
+    `SPS_ASSERT(a_ram_rd_addr_range, rd_en_i |-> 32'(rd_addr_i) < DEPTH, clk_i, 1'b1)
+    `SPS_ASSERT(a_ram_wr_addr_range, wr_en_i |-> 32'(wr_addr_i) < DEPTH, clk_i, 1'b1)
+  end
+
+  // A read of the word written in the same cycle returns the old word, so a
+  // caller that reads it must not use the data unless it forwards the new one
+  `SPS_ASSERT(a_ram_rd_hold, !rd_en_i |=> $stable(rd_data_o), clk_i, 1'b1)
+  `SPS_COVER(c_ram_same_address, rd_en_i && wr_en_i && (rd_addr_i == wr_addr_i), clk_i, 1'b1)
 
 endmodule

@@ -15,6 +15,8 @@ module sps_ram_1rw #(
   output logic [WIDTH-1:0]  rd_data_o
 );
 
+`include "sps_assert.svh"
+
   // ===========================================================================
   // Memory macro choice
   // ===========================================================================
@@ -198,6 +200,38 @@ module sps_ram_1rw #(
     assign rd_word   = row_word[rd_row_q];
     assign rd_data_o = rd_word[WIDTH-1:0];
 
+    // Reference array
+`ifdef SPS_ASSERTIONS_ON
+    logic [WIDTH-1:0] shadow_q       [DEPTH];
+    bit               written_q      [DEPTH];
+    logic [WIDTH-1:0] expect_q;
+    bit               expect_valid_q;
+
+    always @(posedge clk_i) begin
+      if (en_i && wr_i) begin
+        shadow_q[addr_i]  <= wr_data_i;
+        written_q[addr_i] <= 1'b1;
+      end
+      if (en_i && !wr_i) begin
+        expect_q       <= shadow_q[addr_i];
+        expect_valid_q <= written_q[addr_i];
+      end
+    end
+`endif
+
+    // The tiles must hold their read data through writes and idle cycles
+    `SPS_ASSERT(a_ram_read_data, expect_valid_q |-> rd_data_o == expect_q, clk_i, 1'b1)
+
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  if (DEPTH != (1 << ADDR_W)) begin : g_range
+    `SPS_ASSERT(a_ram_addr_range, en_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  end
+
+  `SPS_ASSERT(a_ram_rd_hold, !(en_i && !wr_i) |=> $stable(rd_data_o), clk_i, 1'b1)
 
 endmodule

@@ -10,6 +10,8 @@ module sps_rst_sync #(
   output logic rst_no
 );
 
+`include "sps_assert.svh"
+
   logic [STAGES-1:0] sync_q;
 
   // Asserted at once, released after STAGES clock edges
@@ -22,5 +24,20 @@ module sps_rst_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `SPS_ARM_IN_RESET(armed_q)
+
+  `SPS_ASSERT(a_rst_follows_input, !rst_ni |-> !rst_no, clk_i, armed_q)
+
+  for (genvar edge_index = 1; edge_index <= STAGES; edge_index++) begin : g_release
+    `SPS_ASSERT(a_rst_release_edge, $rose(rst_no) |-> $past(rst_ni, edge_index), clk_i, armed_q)
+  end
+
+  `SPS_ASSERT_KNOWN(a_rst_known, rst_no, clk_i, armed_q)
+  `SPS_COVER(c_rst_release, $rose(rst_no), clk_i, armed_q)
 
 endmodule

@@ -93,6 +93,8 @@ module sps_top
   output logic                   irq_o
 );
 
+`include "sps_assert.svh"
+
   // ===========================================================================
   // Reset and time
   // ===========================================================================
@@ -574,5 +576,134 @@ module sps_top
     .irq_event_o         (irq_event),
     .init_done_o         (stats_init_done)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  localparam int unsigned OPEN_W = 9;
+
+  function automatic logic keep_contiguous(input logic [KEEP_W-1:0] keep);
+    return keep[0] && ((keep & (keep + 1'b1)) == '0);
+  endfunction
+
+`ifdef SPS_ASSERTIONS_ON
+  // Requests issued and not yet answered
+  logic [OPEN_W-1:0] axil_aw_open_q;
+  logic [OPEN_W-1:0] axil_w_open_q;
+  logic [OPEN_W-1:0] axil_ar_open_q;
+  logic [OPEN_W-1:0] axi_aw_open_q;
+  logic [OPEN_W-1:0] axi_wlast_open_q;
+  logic [OPEN_W-1:0] axi_ar_open_q;
+  logic              axil_b_done;
+  logic              axil_r_done;
+  logic              axi_b_done;
+
+  assign axil_b_done = s_axil_bvalid_o && s_axil_bready_i;
+  assign axil_r_done = s_axil_rvalid_o && s_axil_rready_i;
+  assign axi_b_done  = m_axi_bvalid_i && m_axi_bready_o;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_aw_open_q   <= '0;
+      axil_w_open_q    <= '0;
+      axil_ar_open_q   <= '0;
+      axi_aw_open_q    <= '0;
+      axi_wlast_open_q <= '0;
+      axi_ar_open_q    <= '0;
+    end else begin
+      axil_aw_open_q   <= axil_aw_open_q + OPEN_W'(s_axil_awvalid_i && s_axil_awready_o)
+                                         - OPEN_W'(axil_b_done);
+      axil_w_open_q    <= axil_w_open_q + OPEN_W'(s_axil_wvalid_i && s_axil_wready_o)
+                                        - OPEN_W'(axil_b_done);
+      axil_ar_open_q   <= axil_ar_open_q + OPEN_W'(s_axil_arvalid_i && s_axil_arready_o)
+                                         - OPEN_W'(axil_r_done);
+      axi_aw_open_q    <= axi_aw_open_q + OPEN_W'(m_axi_awvalid_o && m_axi_awready_i)
+                                        - OPEN_W'(axi_b_done);
+      axi_wlast_open_q <= axi_wlast_open_q
+                          + OPEN_W'(m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o)
+                          - OPEN_W'(axi_b_done);
+      axi_ar_open_q    <= axi_ar_open_q + OPEN_W'(m_axi_arvalid_o && m_axi_arready_i)
+                                        - OPEN_W'(m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i);
+    end
+  end
+`endif
+
+  // Quiet in reset
+  `SPS_ARM_IN_RESET(reset_armed_q)
+
+  `SPS_ASSERT(a_reset_no_valid,
+              !rst_n |-> !(tx_axis_tvalid_o || m_axi_awvalid_o || m_axi_wvalid_o ||
+                           m_axi_arvalid_o || s_axil_bvalid_o || s_axil_rvalid_o),
+              clk_i, reset_armed_q)
+  `SPS_ASSERT(a_reset_no_ready,
+              !rst_n |-> !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o ||
+                           m_axi_bready_o || m_axi_rready_o),
+              clk_i, reset_armed_q)
+  `SPS_ASSERT(a_reset_no_irq, !rst_n |-> !irq_o, clk_i, reset_armed_q)
+
+  // Transmit stream
+  `SPS_ASSERT_HANDSHAKE(a_tx, tx_axis_tvalid_o, tx_axis_tready_i,
+                        {tx_axis_tdata_o, tx_axis_tkeep_o, tx_axis_tlast_o}, clk_i, rst_n)
+  `SPS_ASSERT(a_tx_frame_unbroken,
+              (tx_axis_tvalid_o && !(tx_axis_tready_i && tx_axis_tlast_o)) |=> tx_axis_tvalid_o,
+              clk_i, rst_n)
+  `SPS_ASSERT(a_tx_keep_contiguous, tx_axis_tvalid_o |-> keep_contiguous(tx_axis_tkeep_o),
+              clk_i, rst_n)
+  `SPS_ASSERT(a_tx_keep_full, (tx_axis_tvalid_o && !tx_axis_tlast_o) |-> &tx_axis_tkeep_o,
+              clk_i, rst_n)
+
+  // Receive streams, rules of the MACs
+  `SPS_ASSERT(a_rx0_keep_contiguous, rx0_axis_tvalid_i |-> keep_contiguous(rx0_axis_tkeep_i),
+              clk_i, rst_n)
+  `SPS_ASSERT(a_rx1_keep_contiguous, rx1_axis_tvalid_i |-> keep_contiguous(rx1_axis_tkeep_i),
+              clk_i, rst_n)
+  `SPS_ASSERT(a_rx0_keep_full, (rx0_axis_tvalid_i && !rx0_axis_tlast_i) |-> &rx0_axis_tkeep_i,
+              clk_i, rst_n)
+  `SPS_ASSERT(a_rx1_keep_full, (rx1_axis_tvalid_i && !rx1_axis_tlast_i) |-> &rx1_axis_tkeep_i,
+              clk_i, rst_n)
+
+  // Packet memory, write
+  `SPS_ASSERT_HANDSHAKE(a_axi_aw, m_axi_awvalid_o, m_axi_awready_i,
+                        {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o,
+                         m_axi_awburst_o, m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o},
+                        clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axi_w, m_axi_wvalid_o, m_axi_wready_i,
+                        {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}, clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axi_b, m_axi_bvalid_i, m_axi_bready_o, {m_axi_bid_i, m_axi_bresp_i},
+                        clk_i, rst_n)
+  `SPS_ASSERT(a_axi_b_issued, m_axi_bvalid_i |-> (axi_aw_open_q != '0) && (axi_wlast_open_q != '0),
+              clk_i, rst_n)
+  `SPS_ASSERT(a_axi_writes_bound, axi_aw_open_q <= OPEN_W'(MAX_WRITES), clk_i, rst_n)
+
+  // Packet memory, read
+  `SPS_ASSERT_HANDSHAKE(a_axi_ar, m_axi_arvalid_o, m_axi_arready_i,
+                        {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o,
+                         m_axi_arburst_o, m_axi_arlock_o, m_axi_arcache_o, m_axi_arprot_o},
+                        clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axi_r, m_axi_rvalid_i, m_axi_rready_o,
+                        {m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i}, clk_i, rst_n)
+  `SPS_ASSERT(a_axi_r_issued, m_axi_rvalid_i |-> axi_ar_open_q != '0, clk_i, rst_n)
+  `SPS_ASSERT(a_axi_reads_bound, axi_ar_open_q <= OPEN_W'(MAX_READS), clk_i, rst_n)
+
+  // Control port
+  `SPS_ASSERT_HANDSHAKE(a_axil_aw, s_axil_awvalid_i, s_axil_awready_o,
+                        {s_axil_awaddr_i, s_axil_awprot_i}, clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axil_w, s_axil_wvalid_i, s_axil_wready_o,
+                        {s_axil_wdata_i, s_axil_wstrb_i}, clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axil_b, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o, clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axil_ar, s_axil_arvalid_i, s_axil_arready_o,
+                        {s_axil_araddr_i, s_axil_arprot_i}, clk_i, rst_n)
+  `SPS_ASSERT_HANDSHAKE(a_axil_r, s_axil_rvalid_o, s_axil_rready_i,
+                        {s_axil_rdata_o, s_axil_rresp_o}, clk_i, rst_n)
+  `SPS_ASSERT(a_axil_b_issued,
+              s_axil_bvalid_o |-> (axil_aw_open_q != '0) && (axil_w_open_q != '0), clk_i, rst_n)
+  `SPS_ASSERT(a_axil_r_issued, s_axil_rvalid_o |-> axil_ar_open_q != '0, clk_i, rst_n)
+
+  `SPS_ASSERT_KNOWN(a_tx_valid_known, tx_axis_tvalid_o, clk_i, rst_n)
+  `SPS_ASSERT_KNOWN(a_axi_valid_known, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o},
+                    clk_i, rst_n)
+  `SPS_ASSERT_KNOWN(a_axil_valid_known, {s_axil_bvalid_o, s_axil_rvalid_o}, clk_i, rst_n)
+  `SPS_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
 
 endmodule
