@@ -28,8 +28,6 @@ SOURCES = [
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",
     "formal/sps_ram_fifo_sva.sv",
-    "formal/sps_pqueue_ref.sv",
-    "formal/sps_pqueue_sva.sv",
 ]
 
 

@@ -22,6 +22,8 @@ PQUEUE_SOURCES = [
     "formal/sps_pqueue_sva.sv",
 ]
 
+# The queue's checker keeps a reference heap of every leaf, which makes the
+# shaper runs many times slower, so it is bound in the queue's own build only
 SHAPER_SOURCES = [
     "rtl/pkg/sps_pkg.sv",
     "rtl/shaper/sps_shaper_pkg.sv",
@@ -36,8 +38,6 @@ SHAPER_SOURCES = [
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",
     "formal/sps_ram_fifo_sva.sv",
-    "formal/sps_pqueue_ref.sv",
-    "formal/sps_pqueue_sva.sv",
 ]
 
 BUILD_ARGS = sim_options.build_args("-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2")

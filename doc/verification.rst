@@ -1,0 +1,164 @@
+==============================
+Basilicata-SPS test plan
+==============================
+
+1 Approach
+==========
+
+The block is checked against one transaction-level reference model in
+``dv/model/sps_model``, written from the interface specification without the
+RTL. The top-level testbench in ``dv/tb/top`` drives both receive legs, the
+transmit port, the packet memory and the control port of ``sps_top``, and its
+scoreboard compares every transmitted frame, memory access and counter with
+the model. The units whose rules are hardest to reach from the ports have
+testbenches of their own. The merge testbench runs the shared model's merge
+and its designer's reference side by side. The time map is compared with
+exact rational arithmetic and the shaper with a cycle model, cycle for cycle.
+
+Every testbench starts from a random initial state on a fixed seed, which is
+printed and can be changed with ``make test SEED=N``. Assertions are compiled
+in every run. SymbiYosys proves the properties that simulation reaches least
+easily, each also written as a concurrent assertion bound into its unit's
+testbench. One-line faults of ``dv/mutants/mutants.tsv`` show that the tests
+catch broken logic, and ``make coverage`` measures line and branch coverage
+and the cover points below.
+
+2 Testbenches
+=============
+
+The testbenches and their references are listed below. Each runs under
+``make test``.
+
+================== ============================== ===========================================
+Testbench          Design under test              Reference
+================== ============================== ===========================================
+dv/tb/top          sps_top                        Shared model, scapy, tshark, memory monitor
+dv/tb/ingress      parser, lookup, buffer writer  Unit reference and the model's parser
+dv/tb/merge        sps_merge with slot manager    Shared model's merge and designer reference
+dv/tb/playout      sps_playout                    Unit reference
+dv/tb/time_map     sps_time_map                   Python fractions
+dv/tb/shaper       sps_shaper, sps_pqueue         Cycle model of the shaper, heap reference
+dv/tb/egress       sps_egress                     scapy rebuild of each rewritten frame
+dv/tb/regs         sps_regs, sps_stats            Register and counter reference
+dv/model/tests     the model itself               Hand-worked cases, delay bound, Policy 2
+dv/tests           sw/include/sps_regs.h          sps_reg_pkg
+================== ============================== ===========================================
+
+3 Invariants
+============
+
+The guarantees of the interface specification (Section 17.1) are checked as
+listed below. A top-level check runs in every top-level test.
+
+======================================== ============================================= ==========================================
+Invariant                                Check                                         Also shown by
+======================================== ============================================= ==========================================
+Each extended sequence number leaves     Scoreboard, per flow, on the tshark-decoded   Merge testbench (duplicates, wrap);
+at most once and in ascending order      capture                                       formal: slot manager, egress reader
+A packet inside the window before its    Scoreboard against the model, with the        test_full_scale, test_merge_cases,
+deadline is delivered                    write latency bound of 2.1 us enforced        test_review_cases
+GCRA(X,0) and GCRA(T,tau) at the flow's  Scoreboard at every departure, and at the     Shaper testbench (random_conformance,
+fixed-point values                       port in runs without late launches            long_run_rate, cycle cases)
+At most one packet of a flow in the      Shaper cycle model                            tb_shaper_places
+scheduler
+Class I first, earliest due date first,  Scoreboard against the model's EDD queue      test_scheduling; shaper cycle cases
+equal due dates in entry order                                                         equal_due_dates, class_one_first
+No slot read before its write; no flow   Memory monitor (dv/tb/top/monitor.py) on      Formal: buffer writer, slot manager
+outside its ring                         every AXI handshake                           
+======================================== ============================================= ==========================================
+
+4 Features
+==========
+
+Each feature of the interface specification is exercised by the tests below.
+Top-level tests are named by module and case.
+
+===================================== ========= ===============================================================
+Feature                               Section   Tests
+===================================== ========= ===============================================================
+Frame acceptance and drop reasons     7         test_datapath.parser_drop_reasons, test_rx_parser (all)
+Lookup, staged commit, 2,048 keys     8         test_flow_lookup (test_2048_keys, test_commit_during_lookups),
+                                                test_full_scale.full_scale_run, test_registers.lookup_registers
+Sequence extension and wrap           9.2       test_datapath.sequence_wrap_opposite_sides, merge wrap_with_legs_apart,
+                                                start_below_32bit_wrap
+Decisions, late, too far, duplicate   9.3, 10.2 merge every_decision, window_boundaries, discard_holds_base_t3
+Resync after a sender restart         9.4       test_merge_cases.restart_new_ssrc_with_skew, restart_same_ssrc_continues,
+                                                merge resync_new_ssrc, resync_same_ssrc_case1, stale_expiry_case2
+Per-leg loss and order                9.5       test_datapath.lossy_legs_merge, merge random_two_legs_seed1 to 3
+Window base and FREE                  9.6       merge free_without_advance_case6, discard_holds_base_t3,
+                                                test_review_cases.held_packet_ring_of_4 and _16
+Packet memory writes                  10.3      test_buffer_writer (all), test_errors.write_error_responses,
+                                                test_errors.exclusive_okay_is_success
+Time map                              11.1      test_time_map (test_day_of_media, test_jump_limit, test_map_limit),
+                                                test_merge_cases.timestamp_step_corrected_by_map_limit
+Storage, discards, release, gap skip  11.2, 11.3 test_playout (all), test_merge_cases.gap_filled_by_lagging_leg,
+                                                test_review_cases.stored_after_overdue_release
+Regulator, entry, delta               12.1      tb_shaper first_packet_delta, idle_flow_delta; cycle delta_case_tie_break
+Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed
+Shaper timing                         12.5      tb_shaper_cycle (all cases, cycle for cycle)
+Rewrite and checksums                 13.2      test_egress test_rewrite_random, test_checksum_carries; every top-level capture
+Launch hold and late launch           13.3      test_egress test_launch_hold, test_late_launch_stall,
+                                                test_errors.tready_stall_across_launch_times
+Read errors                           13.4      test_egress test_read_errors, test_errors.read_error_responses
+Flow lifecycle                        14        test_errors.flow_deleted_under_write_stall, test_full_scale.full_scale_run,
+                                                test_registers.flow_commands
+Reset and initialization              15        test_reset (all), tb_regs first_cycle_after_reset, reset_in_traffic,
+                                                each unit's reset test
+Concurrent requests                   16        merge copies_in_consecutive_cycles, free_and_packet_same_word,
+                                                test_datapath.same_cycle_copies, tb_regs bus_ordering, counters_racing
+Registers, access and write strobes   4         test_registers (all), tb_regs register_access, dv/tests/test_reg_header.py
+Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear
+Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames
+Delay bound and Policy 2 admission    12.4      dv/model/tests/test_model_gcra_bound.py, tb_shaper reference_setup
+===================================== ========= ===============================================================
+
+5 Corner cases
+==============
+
+The corner cases named in the requirements are covered as follows.
+
+====================================================== ================================================================
+Case                                                   Tests
+====================================================== ================================================================
+Sequence wrap with the legs on opposite sides of it    test_datapath.sequence_wrap_opposite_sides, merge wrap_with_legs_apart
+One leg silent, then returning at maximum skew         test_datapath.silent_leg_returns_at_maximum_skew, merge silent_leg_returns
+The same sequence number on both legs in one cycle     test_datapath.same_cycle_copies, merge copies_in_consecutive_cycles
+Equal due dates                                        test_scheduling, tb_shaper equal_due_dates, cycle equal_due_dates
+Eligible time equal to arrival (the delta case)        cycle delta_case_tie_break, tb_shaper first_packet_delta
+A flow deleted while its slots hold packets, under     test_errors.flow_deleted_under_write_stall
+DRAM backpressure
+Reset in mid-traffic, access in the first cycle        test_reset (all), each unit's reset test
+====================================================== ================================================================
+
+6 Review findings
+=================
+
+Each finding of the design review names the test or run that covers it in
+the last column of its row in the design review document.
+
+7 Cover points
+==============
+
+The cover points are the ``SPS_COVER`` properties in the RTL. ``make
+coverage`` reports each as hit or missed over the unit and top-level runs, and
+a missed one fails the target. The groups below show what they are for.
+
+============= ==========================================================================
+Unit          Cover points
+============= ==========================================================================
+ingress       back-to-back one-beat frames, leg buffer and descriptor overflow, a flush
+              with a new first beat, both legs in one cycle, a commit and a table read
+              under traffic, lookup output full, buffer writer drop and accept in its
+              finish cycle, commands behind writes, B held
+merge         state forwarding at each distance, resync and far resync, loss and restart
+              per leg, slot word hits at distance one and two, overrun, word FREE,
+              credit empty, FREE waiting and contending, stale by sequence, FREE that
+              moves B
+playout       release, skip, late copy, flush, time map forwarding, hold and jump
+shaper        see the shaper's own cover points
+egress        64 reads outstanding, rready low, read error, launch held and late
+regs          refused command, drained flow, command stall, interrupt set and clear in
+              one cycle, counter forwarding, deferral, read with an event, AXI4-Lite
+              channel orders
+common        a RAM read and write of one address in one cycle
+============= ==========================================================================
