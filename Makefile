@@ -59,6 +59,9 @@ COVERAGE ?= 1
 endif
 COVERAGE ?= 0
 
+# The sub-makes of test see the coverage goal only through the environment
+export COVERAGE
+
 BUILD_ABS := $(abspath $(BUILD))
 
 # cocotb takes COVERAGE as a request for Python coverage, so the runs see

@@ -81,9 +81,11 @@ Lookup, staged commit, 2,048 keys     8         test_flow_lookup (test_2048_keys
                                                 test_full_scale.full_scale_run, test_registers.lookup_registers
 Sequence extension and wrap           9.2       test_datapath.sequence_wrap_opposite_sides, merge wrap_with_legs_apart,
                                                 start_below_32bit_wrap
-Decisions, late, too far, duplicate   9.3, 10.2 merge every_decision, window_boundaries, discard_holds_base_t3
+Decisions, late, too far, duplicate   9.3, 10.2 merge every_decision, window_boundaries, discard_holds_base_t3,
+                                                held_base_no_resync
 Resync after a sender restart         9.4       test_merge_cases.restart_new_ssrc_with_skew, restart_same_ssrc_continues,
-                                                merge resync_new_ssrc, resync_same_ssrc_case1, stale_expiry_case2
+                                                merge resync_new_ssrc, resync_same_ssrc_case1, stale_expiry_case2,
+                                                run_length_at_most_ring
 Per-leg loss and order                9.5       test_datapath.lossy_legs_merge, merge random_two_legs_seed1 to 3
 Window base and FREE                  9.6       merge free_without_advance_case6, discard_holds_base_t3,
                                                 test_review_cases.held_packet_ring_of_4 and _16
@@ -94,7 +96,8 @@ Time map                              11.1      test_time_map (test_day_of_media
 Storage, discards, release, gap skip  11.2, 11.3 test_playout (all), test_merge_cases.gap_filled_by_lagging_leg,
                                                 test_review_cases.stored_after_overdue_release
 Regulator, entry, delta               12.1      tb_shaper first_packet_delta, idle_flow_delta; cycle delta_case_tie_break
-Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed
+Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed;
+                                                test_scheduling.edd_order_under_congestion (top level)
 Shaper timing                         12.5      tb_shaper_cycle (all cases, cycle for cycle)
 Rewrite and checksums                 13.2      test_egress test_rewrite_random, test_checksum_carries; every top-level capture
 Launch hold and late launch           13.3      test_egress test_launch_hold, test_late_launch_stall,
@@ -102,13 +105,17 @@ Launch hold and late launch           13.3      test_egress test_launch_hold, te
 Read errors                           13.4      test_egress test_read_errors, test_errors.read_error_responses
 Flow lifecycle                        14        test_errors.flow_deleted_under_write_stall, test_full_scale.full_scale_run,
                                                 test_registers.flow_commands
-Reset and initialization              15        test_reset (all), tb_regs first_cycle_after_reset, reset_in_traffic,
-                                                each unit's reset test
+Reset and initialization              15        test_reset (all, frame_in_first_cycle_after_reset and
+                                                commands_refused_until_init_done among them),
+                                                tb_regs first_cycle_after_reset, reset_in_traffic, each unit's reset test
 Concurrent requests                   16        merge copies_in_consecutive_cycles, free_and_packet_same_word,
                                                 test_datapath.same_cycle_copies, tb_regs bus_ordering, counters_racing
-Registers, access and write strobes   4         test_registers (all), tb_regs register_access, dv/tests/test_reg_header.py
+Registers, access and write strobes   4         test_registers (all, write_strobe_rules among them), tb_regs register_access,
+                                                dv/tests/test_reg_header.py
 Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear
 Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames
+System time and its wrap              2.3       test_datapath.system_time_wrap, tb_shaper time_wrap_and_idle
+Long-run rate of the 14.32 rates      12.2      cycle long_run_rate against the exact schedule in fractions
 Delay bound and Policy 2 admission    12.4      dv/model/tests/test_model_gcra_bound.py, tb_shaper reference_setup
 ===================================== ========= ===============================================================
 
@@ -134,10 +141,39 @@ Reset in mid-traffic, access in the first cycle        test_reset (all), each un
 =================
 
 Each finding of the design review names the test or run that covers it in
-the last column of its row in the design review document.
+the last column of its row in the design review document. T2 is covered by
+test_review_cases.stored_after_overdue_release, which reaches both stated
+outcomes, and T3 by held_packet_ring_of_4 and held_packet_ring_of_16 and the
+merge case discard_holds_base_t3. U2 and U5 are stated in the
+specification and have no test.
 
-7 Cover points
-==============
+7 Proofs
+========
+
+The proofs of ``make formal`` are listed below. A bounded proof gives its
+depth, and ``make -C formal deep`` runs the same properties deeper.
+
+==================== ===================================================== =====================
+Unit                 Properties                                            Kind
+==================== ===================================================== =====================
+sps_fifo,            Order, nothing lost, duplicated or changed            Complete
+sps_ram_fifo
+sps_egress_reader    At most 64 reads outstanding, one burst and one FREE  Complete (induction)
+                     per departure
+sps_egress_reader    Bursts and FREEs in departure order, with their slot  Bounded, depth 14
+                     and length
+sps_pqueue           Least leaf shown, a popped leaf not shown again,      Bounded, 22 to 26
+                     progress within the update latency
+sps_slot_manager     A claim accepted exactly when its slot is free,       Bounded, depth 16
+                     duplicate or overrun by lap, claimed count per flow
+sps_buffer_writer    WRITTEN, AW and W in decision order, one per          Bounded, 10 to 14
+                     decision, leg space and credits returned once
+sps_counter_bank     No increment lost or counted twice across reads and   Bounded, depth 14
+                     clears
+==================== ===================================================== =====================
+
+8 Cover points
+===============
 
 The cover points are the ``SPS_COVER`` properties in the RTL. ``make
 coverage`` reports each as hit or missed over the unit and top-level runs, and
@@ -155,10 +191,11 @@ merge         state forwarding at each distance, resync and far resync, loss and
               credit empty, FREE waiting and contending, stale by sequence, FREE that
               moves B
 playout       release, skip, late copy, flush, time map forwarding, hold and jump
-shaper        see the shaper's own cover points
 egress        64 reads outstanding, rready low, read error, launch held and late
 regs          refused command, drained flow, command stall, interrupt set and clear in
               one cycle, counter forwarding, deferral, read with an event, AXI4-Lite
               channel orders
-common        a RAM read and write of one address in one cycle
+common        a RAM read and write of one address in one cycle, release of the reset
+              synchronizer
+top           the step of the upper word of ``now`` at the wrap of ``sys_time_i``
 ============= ==========================================================================
