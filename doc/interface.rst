@@ -1032,9 +1032,13 @@ named in the first column.
 ============================================ ==================================
 Event in cycle c                             Effect
 ============================================ ==================================
-RELEASE accepted, event queue empty          Eligibility tested in cycle c + 10
+RELEASE or flow command accepted             Tested in the first free cycle
+                                             from c + 10 that follows the test
+                                             of the event accepted before it
 RELEASE behind a waiting packet              Tested at the older packet's
                                              departure
+Test that finds the packet eligible, or      Entry in cycle c, the credit in
+timer entry                                  c + 2
 Entry into the EDD queue                     Extractable from cycle c + 11
 Priority queue update accepted               Shown at the root from c + 9
 Priority queue pop                           Root valid again from c + 4
@@ -1043,6 +1047,27 @@ Extraction (ADT = ``now`` in cycle c)        G, TDT and the credit at c + 6, the
                                              packet uses ``now`` of cycle c + 4
 Extraction                                   Next extraction no sooner than c + 4
 ============================================ ==================================
+
+The regulator makes one test in each cycle. A cycle goes to the first of
+three claimants in the following order. The departure test of a flow
+extracted four cycles before comes first and takes its cycle even when the
+flow has no packet waiting. An entry from the regulator timer comes second,
+and a flow whose eligible time is less than 40 ns away waits in a near
+register that is served before the timer queue. The head of the event queue
+comes last. It holds RELEASEs and flow commands in the order of acceptance,
+and a cycle is free for it when neither of the other two takes it. The
+regulator learns whether a packet enters only four cycles after its test
+starts, so a RELEASE whose packet is not eligible takes a cycle of its own as
+well. The cycle of a timer entry has no fixed distance from the eligible
+time, and Section 12.4 bounds the resulting departure.
+
+In the following example flows A and B are in the scheduler and A is
+extracted in cycle c, so its departure test takes cycle c + 4. A RELEASE of
+B accepted in cycle c − 6 with the event queue empty is tested in c + 5 and
+waits for B's departure. A RELEASE of an idle flow accepted in c − 5 is
+tested in c + 6. If its packet is eligible it enters in c + 6 and its credit
+returns in c + 8. A timer entry in the cycle due for a test delays that test
+and every event behind it by one cycle in the same way.
 
 Extraction is also held while the head entered less than λ = 20 ns before.
 The EDD key is {due[47:0], ~IDD[32:0]} under the class bit, compared

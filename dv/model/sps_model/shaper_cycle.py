@@ -20,17 +20,13 @@ RELEASE_TO_TEST      = 10
 ENTRY_TO_EXTRACTABLE = 11
 DEPART_TO_TEST       = 4
 DEPART_TO_CREDIT     = 6
+ENTRY_TO_CREDIT      = 2
 DUE_W                = 48
 IDD_W                = 33
 
 # =============================================================================
 # Assumed timing
 # =============================================================================
-
-# Credit of a packet that enters in cycle t, in t + ENTRY_TO_CREDIT. After an
-# extraction in cycle c the next packet is tested in c + 4 and its credit is
-# returned in c + 6, and the same distance is assumed for every entry.
-ENTRY_TO_CREDIT = DEPART_TO_CREDIT - DEPART_TO_TEST
 
 # depart_valid_o of an extraction in cycle c is shown in c + EXTRACT_TO_DEPART.
 EXTRACT_TO_DEPART = 2
@@ -39,14 +35,7 @@ EXTRACT_TO_DEPART = 2
 # c + EXTRACT_TO_COUNT.
 EXTRACT_TO_COUNT = 1
 
-# One packet enters per cycle. The test of a departed flow's next packet
-# (c + 4) takes its cycle even when the flow has nothing buffered, and a
-# release that would enter in a taken cycle waits at the head of the event
-# queue. Between a release and a flow from the timer the timer policy decides.
-FEEDBACK_TAKES_CYCLE = True
-
-# Commands pass the event queue like releases and act in their test cycle. The
-# FREE of a packet discarded by DISABLE is offered from the next cycle.
+# The FREE of a packet discarded by DISABLE is offered from the next cycle.
 DISABLE_TO_FREE = 1
 
 CMD_ENABLE = 1
@@ -156,10 +145,8 @@ class _Flow:
     extracted: int = None
 
 
-def earliest_timer(cycle, now, candidates, contested):
-    """Enter the waiting flow with the earliest eligible time when no release wants the cycle."""
-    if contested:
-        return None
+def earliest_timer(cycle, now, candidates):
+    """Enter the waiting flow with the earliest eligible time at once."""
     return min(candidates, key=lambda wait: (wait.eligible, wait.flow)).flow
 
 
@@ -170,10 +157,11 @@ def earliest_timer(cycle, now, candidates, contested):
 class ShaperCycle:
     """Shaper stepped once per clock cycle.
 
-    The regulator timer has no fixed latency, so a packet whose test finds
-    now below max{release time, G} enters when timer_policy picks it. The policy sees the flows that are eligible in a cycle not taken by a
-    departure's own test, and whether a release also wants that cycle. The
-    default enters the earliest at once and gives way to a release.
+    The regulator tests one flow per cycle (Section 12.5). The regulator timer
+    has no fixed latency, so a packet whose test finds now below
+    max{release time, G} enters when timer_policy picks it. The policy sees
+    the eligible flows in each cycle that no departure test takes, and the
+    default enters the earliest at once.
     """
 
     def __init__(self, flows=512, timer_policy=None):
@@ -267,48 +255,37 @@ class ShaperCycle:
         return release if state.first else max(release, state.g)
 
     def _test(self, cycle):
-        entered = False
+        # Departure test, taken even when the flow has nothing buffered
         feedback = self.feedback.pop(cycle, None)
         if feedback is not None:
             self.stage[cycle] = ("feedback", feedback)
             state = self.flows[feedback]
             if state.waiting == "departure":
-                entered = self._try(feedback, state, cycle, "feedback")
-            entered = entered or FEEDBACK_TAKES_CYCLE
+                self._try(feedback, state, cycle, "feedback")
+            return
 
-        event = None
+        # Timer entry
+        candidates = [wait for wait in self.timer_waits()
+                      if wait.failed < cycle and wait.eligible <= self.now]
+        flow = self.timer_policy(cycle, self.now, candidates) if candidates else None
+        if flow is not None:
+            assert any(wait.flow == flow for wait in candidates), f"flow {flow} not eligible"
+            self._enter(flow, self.flows[flow], cycle, "timer")
+            return
+
+        # Head of the event queue
         if self.events and self.events[0][0] <= cycle:
-            event = self.events[0][1]
-        contested = isinstance(event, Release) and self._would_enter(event)
-        if not entered:
-            candidates = [wait for wait in self.timer_waits()
-                          if wait.failed < cycle and wait.eligible <= self.now]
-            flow = self.timer_policy(cycle, self.now, candidates, contested) if candidates else None
-            if flow is not None:
-                assert any(wait.flow == flow for wait in candidates), f"flow {flow} not eligible"
-                self._enter(flow, self.flows[flow], cycle, "timer")
-                entered = True
-
-        if event is not None:
+            event = self.events.popleft()[1]
             if isinstance(event, Command):
-                self.events.popleft()
+                self.stage[cycle] = ("command", event.flow)
                 self._command(event, cycle)
-            elif not (entered and contested):
-                self.events.popleft()
-                self._release(event, cycle)
+            elif not self._release(event, cycle):
+                self.stage[cycle] = ("test", event.flow)
 
     def _pending(self, state, cycle):
         """The flow's packet is in the scheduler or its departure test is still ahead."""
         ahead = state.extracted is not None and cycle < state.extracted + DEPART_TO_TEST
         return state.entry is not None or ahead
-
-    def _would_enter(self, packet):
-        state = self.flows[packet.flow]
-        if self._pending(state, self.cycle):
-            return False
-        release = packet.release_time
-        earliest = release if state.first else max(release, state.g)
-        return self.now >= earliest
 
     def _release(self, packet, cycle):
         state = self.flows[packet.flow]

@@ -2,6 +2,7 @@
 # tb_shaper_cycle.py : sps_shaper against the cycle model of the shaper
 # =============================================================================
 
+import functools
 import math
 import os
 import random
@@ -32,6 +33,9 @@ ONE = 1 << RATE_FRAC
 REALISTIC_STEPS = [2] * 11 + [3]
 GRANULARITY_NS = 33
 LONG_RUN = os.environ.get("SPS_LONG", "") not in ("", "0")
+
+# Environments of the running test
+OPENED = []
 
 
 def rate(ns_per_byte):
@@ -140,6 +144,7 @@ class CycleEnv:
         self.failure = None
         self.timer_first = {}
         self.timer_delays = []
+        OPENED.append(self)
 
     # -------------------------------------------------------------------------
     # Start
@@ -351,6 +356,11 @@ class CycleEnv:
         self.cycle += 1
         self._run_model()
         if self.failure is not None and self.cycle >= self.failure[0]:
+            self.check()
+
+    def check(self):
+        """Raise the first mismatch at once, without waiting for its report cycle."""
+        if self.failure is not None:
             raise AssertionError(self.failure[1] + self._design_credits())
 
     def _sample(self):
@@ -400,7 +410,7 @@ class CycleEnv:
     # Model and comparison
     # -------------------------------------------------------------------------
 
-    def _timer_choice(self, cycle, now, candidates, contested):
+    def _timer_choice(self, cycle, now, candidates):
         """The timer latency is not fixed, so the entry the design made is taken."""
         for wait in candidates:
             self.timer_first.setdefault((wait.flow, wait.failed), cycle)
@@ -461,8 +471,8 @@ class CycleEnv:
                 + self.timeline(self.failure_cycle - 24, self.failure_cycle + 4))
 
     def timeline(self, start, end):
-        """Releases, model entries and extractions, design credits and departures by cycle."""
-        lines = ["\n  cycle  release       model entry    model extract  "
+        """Releases, model tests and extractions, design credits and departures by cycle."""
+        lines = ["\n  cycle  release       model test     model extract  "
                  "design credit  design depart"]
         extracts = {d.extract_cycle: d.flow for d in self.model.departures}
         for cycle in range(max(start, 0), min(end, len(self.seen))):
@@ -496,7 +506,7 @@ class CycleEnv:
         test = self.model.cycle - 1 - ENTRY_TO_CREDIT
         self.failure_cycle = test
         use = self.model.stage.get(test)
-        lines.append(f"\n  model entry cycle {test}: "
+        lines.append(f"\n  model test cycle {test}: "
                      + (f"{use[0]} of flow {use[1]}" if use else "free"))
         for flow in sorted(f for f in flows if f is not None):
             entries = [e for e in self.model.entries if e.flow == flow][-2:]
@@ -553,6 +563,7 @@ class CycleEnv:
         else:
             raise AssertionError(f"traffic not drained within {limit} cycles")
         await self.run(40)
+        self.check()
         assert self.model_frees == self.seen_frees, (self.model_frees, self.seen_frees)
         assert self.model_done == self.seen_done, (self.model_done, self.seen_done)
 
@@ -577,12 +588,23 @@ async def setup_flows(env, flows):
     await env.run(12 + len(flows))
 
 
+def cycle_test(function):
+    """A cocotb test that also fails on a mismatch still waiting for its report cycle."""
+    @functools.wraps(function)
+    async def checked(dut):
+        OPENED.clear()
+        await function(dut)
+        for env in OPENED:
+            env.check()
+    return cocotb.test(checked)
+
+
 # =============================================================================
 # Entry, due dates and order
 # =============================================================================
 
 
-@cocotb.test()
+@cycle_test
 async def first_packets_and_delta(dut):
     """First packets and packets after an idle gap get due = ET + delta."""
     env = await started(dut, seed=31)
@@ -607,7 +629,7 @@ async def first_packets_and_delta(dut):
     assert [datasheet_delta(params) for params in flows.values()][:3] == [8001, 500, 0]
 
 
-@cocotb.test()
+@cycle_test
 async def equal_due_dates(dut):
     """Equal due dates leave in entry order, whatever the flow numbers."""
     env = await started(dut, seed=32, steps=[2])
@@ -626,7 +648,7 @@ async def equal_due_dates(dut):
     assert [d.flow for d in env.departures] == order
 
 
-@cocotb.test()
+@cycle_test
 async def delta_case_tie_break(dut):
     """An idle flow's packet with due = ET + delta against due dates 1 ns apart."""
     env = await started(dut, seed=33, steps=[2])
@@ -655,7 +677,7 @@ async def delta_case_tie_break(dut):
         assert [first.flow, second.flow] == expected, (offset, first.flow, second.flow)
 
 
-@cocotb.test()
+@cycle_test
 async def class_one_first(dut):
     """Class I leaves before class II even with a later due date."""
     env = await started(dut, seed=34)
@@ -680,7 +702,7 @@ async def class_one_first(dut):
 # =============================================================================
 
 
-@cocotb.test()
+@cycle_test
 async def release_after_departure(dut):
     """The next packet released at every offset around its predecessor's extraction."""
     env = await started(dut, seed=35, port_rate=rate(Fraction(1, 64)), steps=[2])
@@ -702,7 +724,7 @@ async def release_after_departure(dut):
                     f"c{second.extract_cycle - first.extract_cycle:+d}")
 
 
-@cocotb.test()
+@cycle_test
 async def backlogged_flow_spacing(dut):
     """A backlogged flow whose packets are eligible at once: one per 15 cycles."""
     env = await started(dut, seed=36, port_rate=rate(Fraction(1, 64)), overhead=0)
@@ -718,7 +740,7 @@ async def backlogged_flow_spacing(dut):
     assert set(spacing) == {15}
 
 
-@cocotb.test()
+@cycle_test
 async def release_after_timer_entry(dut):
     """A release tested just after a timer entry, behind a release that waits for G."""
     env = await started(dut, seed=52, steps=[2])
@@ -797,13 +819,13 @@ async def random_run(dut, seed, flows=24, packets=30, stall_rate=0.2, free_rate=
     return env
 
 
-@cocotb.test()
+@cycle_test
 async def random_traffic_1(dut):
     """Random flows, lengths and arrivals with egress and FREE backpressure."""
     await random_run(dut, 41, packets=30 if LONG_RUN else 10)
 
 
-@cocotb.test()
+@cycle_test
 async def random_traffic_2(dut):
     """Random traffic across the 48-bit wrap of the time keys."""
     # Arrivals spread over 40 us, so the run crosses the wrap
@@ -811,14 +833,14 @@ async def random_traffic_2(dut):
     assert env.now > 1 << 48, "the run ended before the wrap"
 
 
-@cocotb.test()
+@cycle_test
 async def random_traffic_3(dut):
     """Random traffic of many flows without egress stalls."""
     await random_run(dut, 43, flows=64, packets=10 if LONG_RUN else 4, stall_rate=0.0,
                      free_rate=1.0)
 
 
-@cocotb.test()
+@cycle_test
 async def backlogged_with_stalls(dut):
     """Every flow always has a packet waiting while the egress stalls."""
     env = await started(dut, seed=44, port_rate=rate(Fraction(1, 16)), overhead=20)
@@ -835,7 +857,7 @@ async def backlogged_with_stalls(dut):
     report(dut, f"{len(env.departures)} departures, entries by path {entry_paths(env)}")
 
 
-@cocotb.test()
+@cycle_test
 async def disable_under_traffic(dut):
     """Flows disabled in mid-traffic while the merge holds FREEs back."""
     env = await started(dut, seed=45)
@@ -919,7 +941,7 @@ def tied_due_dates(env):
     return pairs
 
 
-@cocotb.test()
+@cycle_test
 async def random_mixed(dut):
     """Both classes, equal and tied rates, releases all around the loop, port changes."""
     rounds = 40 if LONG_RUN else 16
@@ -974,7 +996,7 @@ async def random_mixed(dut):
 # =============================================================================
 
 
-@cocotb.test()
+@cycle_test
 async def saturated_port(dut):
     """Backlogged 128-byte frames fill the port at its full rate."""
     env = await started(dut, seed=46, port_rate=rate(Fraction(8, 100)), overhead=24)
@@ -998,7 +1020,7 @@ async def saturated_port(dut):
     assert used / span >= Fraction(99, 100)
 
 
-@cocotb.test()
+@cycle_test
 async def port_rate_change(dut):
     """A PORT_RATE and PORT_OVERHEAD change applies from the next departure."""
     env = await started(dut, seed=49, port_rate=rate(1), overhead=24, steps=[2])
@@ -1037,7 +1059,7 @@ async def lone_flow(env, flow, params, frame, count, skip=True):
     return env.flow_departures(flow)
 
 
-@cocotb.test()
+@cycle_test
 async def timer_granularity(dut):
     """A lone flow that waits for G departs less than 33 ns after G + lambda."""
     worst = 0
@@ -1090,7 +1112,7 @@ def schedule_band(departures, period):
     return [(min(part), max(part)) for part in (offsets[:half], offsets[half:])]
 
 
-@cocotb.test()
+@cycle_test
 async def long_run_rate(dut):
     """A lone backlogged flow keeps a fixed offset to its exact schedule, 1 Mb/s to 100 Gb/s."""
     count = 2000 if LONG_RUN else 200
