@@ -122,7 +122,6 @@ class CycleEnv:
         self.turn = 0
         self.playout_delay = (1, 6)
         self.after_departure = 0.0
-        self.avoid_window = False
         self.skip_idle = False
         self.ready = 1
         self.stall_left = 0
@@ -268,8 +267,7 @@ class CycleEnv:
             flow = flows[(self.turn + offset) % len(flows)]
             source = self.sources[flow]
             if (source.enabled and source.credit_at is not None and source.credit_at <= self.cycle
-                    and source.offers and source.offers[0].arrival <= self.now
-                    and self._outside_window(source)):
+                    and source.offers and source.offers[0].arrival <= self.now):
                 self.turn = (self.turn + offset + 1) % len(flows)
                 offer = source.offers.popleft()
                 source.credit_at = None
@@ -277,22 +275,6 @@ class CycleEnv:
                 source.seq += 1
                 return Release(flow, seq, self._slot(flow, seq), offer.length, None)
         return None
-
-    def _outside_window(self, source):
-        """With avoid_window, no release is tested 4 to 9 cycles after its flow's extraction.
-
-        The design defers such a release to the tenth cycle after the
-        extraction, a known issue. Tests aimed at other behavior set
-        avoid_window, so that this case fails only in its own test. A release
-        is held unless it follows the credit within a cycle or comes at least
-        8 cycles after the flow's last departure was seen.
-        """
-        if not self.avoid_window:
-            return True
-        if source.credit_seen is not None and self.cycle <= source.credit_seen + 1:
-            return True
-        return not source.scheduled and (source.departed_seen is None
-                                         or self.cycle >= source.departed_seen + 8)
 
     def _pick_ready(self):
         if self.hold_until is not None:
@@ -797,7 +779,6 @@ def random_params(rng, class_two=None):
 
 async def random_run(dut, seed, flows=24, packets=30, stall_rate=0.2, free_rate=0.7, now=1000):
     env = CycleEnv(dut, seed=seed)
-    env.avoid_window = True
     env.skip_idle = True
     env.stall_rate = stall_rate
     env.free_ready_rate = free_rate
@@ -844,7 +825,6 @@ async def random_traffic_3(dut):
 async def backlogged_with_stalls(dut):
     """Every flow always has a packet waiting while the egress stalls."""
     env = await started(dut, seed=44, port_rate=rate(Fraction(1, 16)), overhead=20)
-    env.avoid_window = True
     env.stall_rate = 0.3
     rng = env.rng
     flows = {flow: random_params(rng) for flow in range(0, 512, 37)}
@@ -861,7 +841,6 @@ async def backlogged_with_stalls(dut):
 async def disable_under_traffic(dut):
     """Flows disabled in mid-traffic while the merge holds FREEs back."""
     env = await started(dut, seed=45)
-    env.avoid_window = True
     env.free_ready_rate = 0.3
     env.stall_rate = 0.1
     rng = env.rng
@@ -1000,7 +979,6 @@ async def random_mixed(dut):
 async def saturated_port(dut):
     """Backlogged 128-byte frames fill the port at its full rate."""
     env = await started(dut, seed=46, port_rate=rate(Fraction(8, 100)), overhead=24)
-    env.avoid_window = True
     env.playout_delay = (1, 1)
     flows = {flow: shaping(Fraction(5, 2), 124, 100000) for flow in range(16)}
     await setup_flows(env, flows)
@@ -1065,7 +1043,6 @@ async def timer_granularity(dut):
     worst = 0
     for pattern in ("realistic", "random"):
         env = CycleEnv(dut, seed=47, port_rate=rate(Fraction(1, 64)), overhead=0)
-        env.avoid_window = True
         if pattern == "random":
             rng = random.Random(7)
             env.steps = [rng.choice([2, 2, 2, 3]) for _ in range(997)]
