@@ -59,7 +59,8 @@ POPPY_COCOTB = tools/poppy_cocotb.sh
 SIM2_BUILD   = $(abspath $(BUILD))/poppy
 
 # Top-level test modules that pass on Poppy
-SIM2_TOP_MODULES ?= test_registers
+SIM2_TOP_MODULES ?= test_registers test_reset test_datapath test_merge_cases test_errors \
+                    test_review_cases test_scheduling test_full_scale test_line_rate
 SIM2_SEED        = $(or $(SEED),1)
 
 .PHONY: test-sim2
@@ -92,10 +93,8 @@ PNR_JOBS  ?= 2
 PNR_CORES ?= 2
 PNR_SDC   ?= syn/sps_top.sdc
 
-# The router's flow runs in its own make, without this one's flags. Port
-# delays follow the insertion delay of the built clock tree.
-PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS PNR_ALIGN_VIRTUAL_CLOCKS=1 \
-           POST_SYNTH_TCL=$(CURDIR)/tools/pnr_hook.tcl \
+# The router's flow runs in its own make, without this one's flags
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
            $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
            OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
