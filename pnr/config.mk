@@ -13,6 +13,10 @@ export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
+# Port delays move to each corner's clock tree once the netlist is read
+PNR_CONFIG_DIR       := $(dir $(lastword $(MAKEFILE_LIST)))
+export POST_SYNTH_TCL = $(PNR_CONFIG_DIR)ports.tcl
+
 # -----------------------------------------------------------------------------
 # Memories
 # -----------------------------------------------------------------------------
@@ -24,6 +28,9 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Columns with the pin edges facing open channels
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)macros.tcl
 
 # -----------------------------------------------------------------------------
 # Corners

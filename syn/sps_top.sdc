@@ -15,8 +15,9 @@ set clock_period 2083
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # Port delays are given against a virtual copy of clk_i. The layout moves
-# it to the insertion delay of the built tree, because the logic around the
-# block is clocked from a tree of the same depth.
+# them to the clock at one flip-flop of the unit (pnr/ports.tcl), because
+# the logic around the block is clocked from a tree of the same depth, and
+# a virtual clock holds one latency for both corners.
 create_clock -name clk_port -period $clock_period
 
 # Skew and jitter of the clock tree, which is not built yet. Hold compares
