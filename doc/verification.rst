@@ -93,7 +93,7 @@ Packet memory writes                  10.3      test_buffer_writer (all), test_e
                                                 test_errors.exclusive_okay_is_success
 Time map                              11.1      test_time_map (test_day_of_media, test_jump_limit, test_map_limit),
                                                 test_merge_cases.timestamp_step_corrected_by_map_limit
-Storage, discards, release, gap skip  11.2, 11.3 test_playout (all), test_merge_cases.gap_filled_by_lagging_leg,
+Storage, discards, release, gap skip  11.2-11.3 test_playout (all), test_merge_cases.gap_filled_by_lagging_leg,
                                                 test_review_cases.stored_after_overdue_release
 Regulator, entry, delta               12.1      tb_shaper first_packet_delta, idle_flow_delta; cycle delta_case_tie_break
 Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed;
