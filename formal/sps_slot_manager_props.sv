@@ -17,6 +17,7 @@ module sps_slot_manager_props
     input logic                          rst_ni,
     input slot_op_e                      op_i,
     input logic                          flow_sel_i,
+    input logic                          probe_sel_i,
     input logic     [         EXT_W-1:0] ext_i,
     input logic     [        SLOT_W-1:0] free_slot_i,
     input logic     [SLOT_WORD_BITS-1:0] free_mask_i
@@ -130,20 +131,23 @@ module sps_slot_manager_props
 
   slot_result_t                 result;
   logic         [NUM_FLOWS-1:0] claimed;
+  logic                         probe_held;
 
   sps_slot_manager u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_i     (init),
-      .init_addr_i(init_addr),
-      .op_i       (op_i),
-      .flow_i     (flow),
-      .ext_i      (ext_i),
-      .ring_i     (ring),
-      .free_slot_i(free_slot_i),
-      .free_mask_i(free_mask_i),
-      .result_o   (result),
-      .claimed_o  (claimed)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_i      (init),
+      .init_addr_i (init_addr),
+      .op_i        (op_i),
+      .flow_i      (flow),
+      .ext_i       (ext_i),
+      .ring_i      (ring),
+      .free_slot_i (free_slot_i),
+      .free_mask_i (free_mask_i),
+      .result_o    (result),
+      .probe_flow_i(flow_of[probe_sel_i]),
+      .probe_held_o(probe_held),
+      .claimed_o   (claimed)
   );
 
   // ===========================================================================
@@ -252,6 +256,22 @@ module sps_slot_manager_props
     end
   end
 
+  // A probed flow is held by a count that the slot manager shows in the
+  // next cycle, or by an op issued in the last PROBE_SPAN cycles
+  localparam int unsigned PROBE_SPAN = 4;
+
+  logic expect_held;
+
+  always_comb begin
+    expect_held = (count_pipe_q[PROBE_SPAN][probe_sel_i] != '0)
+                || ((op_i != SLOT_NONE) && (sel == probe_sel_i));
+    for (int unsigned k = 0; k < PROBE_SPAN; k++) begin
+      if (op_pipe_q[k] && (sel_pipe_q[k] == probe_sel_i)) begin
+        expect_held = 1'b1;
+      end
+    end
+  end
+
   // verilog_format: off
   // ===========================================================================
   // Properties
@@ -281,6 +301,10 @@ module sps_slot_manager_props
   a_slot_claimed : assert property (@(posedge clk_i)
     !rst_ni || (claimed == expect_claimed));
 
+  // The probe shows a counted slot of the flow or an op of it on the way
+  a_slot_probe : assert property (@(posedge clk_i)
+    !rst_ni || (probe_held == expect_held));
+
   // ===========================================================================
   // Reachability
   // ===========================================================================
@@ -296,6 +320,8 @@ module sps_slot_manager_props
     rst_ni && same_word && result.duplicate && $past(result.accepted));
   c_slot_drained : cover property (@(posedge clk_i)
     rst_ni && $past(claimed[flow_of[0]]) && !claimed[flow_of[0]]);
+  c_slot_probe_released : cover property (@(posedge clk_i)
+    rst_ni && $past(probe_held) && !probe_held && $past(op_i == SLOT_FREE_ONE, PROBE_SPAN + 1));
 
   // verilog_format: on
 

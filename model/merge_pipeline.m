@@ -8,7 +8,17 @@
 -- that cycle's write), decides in stage 1 with forwarding from stage 2 and
 -- from the write of the cycle before, and writes both memories from stage 2.
 -- Every decision and the drained state must equal those of the same events
--- applied one at a time. Legs, resync and sequence extension are left out.
+-- applied one at a time. Legs, sequence extension, stale tests and late
+-- runs are left out.
+--
+-- A too-far packet N or more above H is a resync candidate, and with a run
+-- length of one it resyncs at once. Its packet then takes number H + 1.
+-- When that lies beyond the window, the flow restarts there if it holds no
+-- slot. The pipeline tests this on the claimed bits as written before the
+-- event just ahead, and holds the flow while that event claims or frees a
+-- slot of it, as the unit does for the ops not yet counted. The reference
+-- holds the flow for the slot op of the event that entered one cycle
+-- earlier.
 
 const
   NFLOW : 2;
@@ -32,12 +42,16 @@ type
     D_TOO_FAR,
     D_DUPLICATE,
     D_OVERRUN,
-    D_FREED
+    D_FREED,
+    D_RESYNC,
+    D_RESTART,
+    D_FAR_HELD
   };
 
   flow_state_t : record
     started : boolean;
     base    : seqx_t;
+    high    : seqx_t;
   end;
 
   claim_t : record
@@ -62,6 +76,7 @@ type
     flow_new : flow_state_t;
     word_new : word_t;
     decision : decision_e;
+    slot_op  : boolean;
   end;
 
 var
@@ -81,6 +96,9 @@ var
   ref_seq   : array [flow_t] of array [slot_t] of seqx_t;
   ref_dec   : array [0..2] of decision_e;
   ref_count : 0..3;
+  ref_prev  : event_t;
+  ref_prev_op : boolean;
+  restarted : boolean;
 
   cycles    : 0..MAXCYCLES;
 
@@ -93,33 +111,71 @@ begin
   return ((s / RING) % 2) = 1;
 end;
 
-procedure decide(e : event_t; var fs : flow_state_t; var w : word_t;
-                 var d : decision_e);
+function holds_slot(w : word_t; f : flow_t) : boolean;
+begin
+  return exists sl : slot_t do w[f][sl].claimed end;
+end;
+
+-- Claim number n for the packet; n is also the number that a FREE names
+procedure claim(f : flow_t; n : seq_t; var w : word_t; var d : decision_e;
+                accepted : decision_e);
+var
+  sl : slot_t;
+begin
+  sl := n % RING;
+  if w[f][sl].claimed then
+    if w[f][sl].lap = lap_of(n) then
+      d := D_DUPLICATE;
+    else
+      d := D_OVERRUN;
+    end;
+  else
+    w[f][sl].claimed := true;
+    w[f][sl].lap     := lap_of(n);
+    d := accepted;
+  end;
+end;
+
+procedure decide(e : event_t; held : boolean; var fs : flow_state_t;
+                 var w : word_t; var d : decision_e; var n : seqx_t);
 var
   sl : slot_t;
 begin
   sl := e.seq % RING;
+  n  := e.seq;
   if e.kind = EV_PACKET then
     if !fs.started then
       fs.started := true;
       fs.base    := e.seq;
+      fs.high    := e.seq;
       w[e.flow][sl].claimed := true;
       w[e.flow][sl].lap     := lap_of(e.seq);
       d := D_START;
     elsif e.seq < fs.base then
       d := D_LATE;
     elsif e.seq >= fs.base + RING then
-      d := D_TOO_FAR;
-    elsif w[e.flow][sl].claimed then
-      if w[e.flow][sl].lap = lap_of(e.seq) then
-        d := D_DUPLICATE;
+      if e.seq < fs.high + RING then
+        d := D_TOO_FAR;
       else
-        d := D_OVERRUN;
+        n := fs.high + 1;
+        if n < fs.base + RING then
+          fs.high := n;
+          claim(e.flow, n, w, d, D_RESYNC);
+        elsif held then
+          d := D_FAR_HELD;
+        else
+          assert !holds_slot(w, e.flow) "restart of a flow that holds a slot";
+          fs.base := n;
+          fs.high := n;
+          claim(e.flow, n, w, d, D_RESTART);
+          assert d = D_RESTART "restart finds its slot claimed";
+        end;
       end;
     else
-      w[e.flow][sl].claimed := true;
-      w[e.flow][sl].lap     := lap_of(e.seq);
-      d := D_ACCEPT;
+      if e.seq > fs.high then
+        fs.high := e.seq;
+      end;
+      claim(e.flow, e.seq, w, d, D_ACCEPT);
     end;
   elsif e.kind = EV_FREE then
     assert w[e.flow][sl].claimed "FREE of an unclaimed slot";
@@ -133,6 +189,11 @@ begin
   end;
 end;
 
+function is_slot_op(d : decision_e) : boolean;
+begin
+  return d != D_NONE & d != D_LATE & d != D_TOO_FAR & d != D_FAR_HELD;
+end;
+
 procedure clear_stage(var st : stage_t);
 begin
   st.valid := false;
@@ -142,6 +203,7 @@ begin
   undefine st.flow_new;
   undefine st.word_new;
   undefine st.decision;
+  undefine st.slot_op;
 end;
 
 -- =============================================================================
@@ -152,7 +214,10 @@ procedure clock(e : event_t);
 var
   fs   : flow_state_t;
   w    : word_t;
+  wc   : word_t;
+  held : boolean;
   d    : decision_e;
+  n    : seqx_t;
   nxt2 : stage_t;
   nxt1 : stage_t;
 begin
@@ -172,11 +237,25 @@ begin
     else
       w := stage1.word_rd;
     end;
-    decide(stage1.event, fs, w, d);
+
+    -- hold test without the event just ahead
+    if last.valid then
+      wc := last.word_new;
+    else
+      wc := stage1.word_rd;
+    end;
+    held := holds_slot(wc, stage1.event.flow) |
+            (stage2.valid & stage2.slot_op & stage2.event.flow = stage1.event.flow);
+
+    decide(stage1.event, held, fs, w, d, n);
+    if d = D_RESTART then
+      restarted := true;
+    end;
     nxt2 := stage1;
     nxt2.flow_new := fs;
     nxt2.word_new := w;
     nxt2.decision := d;
+    nxt2.slot_op  := is_slot_op(d);
 
     -- compare with the reference in order
     assert ref_count > 0 "decision without a reference";
@@ -198,6 +277,7 @@ begin
     undefine nxt1.flow_new;
     undefine nxt1.word_new;
     undefine nxt1.decision;
+    undefine nxt1.slot_op;
   else
     clear_stage(nxt1);
   end;
@@ -218,20 +298,23 @@ end;
 
 procedure reference(e : event_t);
 var
-  fs : flow_state_t;
-  w  : word_t;
-  d  : decision_e;
-  sl : slot_t;
+  fs   : flow_state_t;
+  w    : word_t;
+  d    : decision_e;
+  n    : seqx_t;
+  held : boolean;
 begin
   fs := ref_flow[e.flow];
   w  := ref_word;
-  decide(e, fs, w, d);
-  sl := e.seq % RING;
-  if d = D_START | d = D_ACCEPT then
-    ref_seq[e.flow][sl] := e.seq;
+  held := holds_slot(ref_word, e.flow) | (ref_prev_op & ref_prev.flow = e.flow);
+  decide(e, held, fs, w, d, n);
+  if d = D_START | d = D_ACCEPT | d = D_RESYNC | d = D_RESTART then
+    ref_seq[e.flow][n % RING] := n;
   elsif d = D_FREED then
-    ref_seq[e.flow][sl] := NSEQ;
+    ref_seq[e.flow][n % RING] := NSEQ;
   end;
+  ref_prev    := e;
+  ref_prev_op := is_slot_op(d);
   ref_flow[e.flow] := fs;
   ref_word := w;
   ref_dec[ref_count] := d;
@@ -247,8 +330,10 @@ begin
   for f : flow_t do
     flow_ram[f].started := false;
     flow_ram[f].base    := 0;
+    flow_ram[f].high    := 0;
     ref_flow[f].started := false;
     ref_flow[f].base    := 0;
+    ref_flow[f].high    := 0;
     for s : slot_t do
       word_ram[f][s].claimed := false;
       word_ram[f][s].lap     := false;
@@ -264,6 +349,9 @@ begin
     ref_dec[i] := D_NONE;
   end;
   ref_count := 0;
+  undefine ref_prev;
+  ref_prev_op := false;
+  restarted := false;
   cycles    := 0;
 end;
 
@@ -281,6 +369,8 @@ begin
   undefine e.flow;
   undefine e.seq;
   undefine e.advance;
+  undefine ref_prev;
+  ref_prev_op := false;
   clock(e);
 end;
 
@@ -323,3 +413,6 @@ end;
 invariant "drained pipeline equals the reference"
   (!stage1.valid & !stage2.valid) ->
     (flow_ram = ref_flow & word_ram = ref_word);
+
+cover "a flow restarts beyond its window"
+  restarted;

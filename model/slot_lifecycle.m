@@ -6,8 +6,10 @@
 -- numbers 0..NSEQ-1 in order with any loss. The merge, the writer, the
 -- playout, the shaper and the egress exchange the block's events, each unit
 -- seeing only its own state. Every message is checked against the state it
--- reaches. Resync, sequence extension and time are left out: a deadline
--- passes whenever the playout chooses to release.
+-- reaches. Sequence extension and time are left out: a deadline passes
+-- whenever the playout chooses to release. A resync whose packet lands
+-- beyond the window is modelled by its packet keeping its own number, so
+-- any too-far packet may restart a flow that holds no slot.
 
 -- A ring of three is the smallest that holds a released packet, a skipped
 -- number and a later released packet at once.
@@ -57,6 +59,7 @@ var
   -- legs
   leg_next       : array [leg_t] of seqx_t;
   held_drop      : boolean;
+  restarted      : boolean;
 
   -- merge and slot manager
   merge_enabled  : boolean;
@@ -113,6 +116,17 @@ begin
   return ((s / RING) % 2) = 1;
 end;
 
+-- A FREE on its way holds its slot until the merge takes it
+function flow_empty() : boolean;
+begin
+  return forall sl : slot_t do !claimed[sl] end;
+end;
+
+function start_pending() : boolean;
+begin
+  return exists i : qidx_t do i < wq_count & wq[i].start end;
+end;
+
 procedure send_free(w : boolean; sl : slot_t; s : seq_t; adv : boolean);
 var
   placed : boolean;
@@ -162,6 +176,7 @@ begin
     leg_next[l] := 0;
   end;
   held_drop     := false;
+  restarted     := false;
   merge_enabled := true;
   started       := false;
   base          := 0;
@@ -227,7 +242,7 @@ ruleset l : leg_t; s : seq_t do
     elsif s < base then
       -- late drop
     elsif s >= base + RING then
-      -- too far drop
+      -- too far drop, unless the resync that it completes restarts the flow
     elsif claimed[sl] then
       -- A slot still held by a packet below the window base is a stated
       -- limitation: its discard has not reached the slot manager yet.
@@ -246,6 +261,27 @@ ruleset l : leg_t; s : seq_t do
       slot_seq[sl]   := s;
       push_write(false, s, false);
     end;
+  end;
+end;
+
+ruleset l : leg_t; s : seq_t do
+  rule "resync packet beyond the window restarts an empty flow"
+    leg_next[l] <= s & wq_count < QLEN & merge_enabled & started &
+    s >= base + RING & flow_empty()
+  ==>
+  var
+    sl : slot_t;
+  begin
+    leg_next[l] := s + 1;
+    sl := slot_of(s);
+    assert slot_state[sl] = S_FREE "restart finds its slot owned";
+    base        := s;
+    claimed[sl] := true;
+    lap[sl]     := lap_of(s);
+    slot_state[sl] := S_WRITING;
+    slot_seq[sl]   := s;
+    restarted      := true;
+    push_write(false, s, true);
   end;
 end;
 
@@ -459,8 +495,15 @@ invariant "a credit token per regulator place while enabled"
   (play_enabled & !shaper_cmd & !disable_done) ->
     (credit + credit_msg + reg_count = PLACES);
 
+-- A restart moves B ahead of P until its START write reaches the playout
 invariant "window base never passes the play pointer"
-  play_started -> base <= play_ptr;
+  (play_started & !start_pending()) -> base <= play_ptr;
+
+invariant "no write behind a pending START lies below the window base"
+  forall i : qidx_t do
+    (i < wq_count & !wq[i].is_cmd & wq[i].seq < base) ->
+      !(exists j : qidx_t do j < i & wq[j].start end)
+  end;
 
 invariant "window base never passes a packet still to be sent"
   forall sl : slot_t do
@@ -492,3 +535,9 @@ cover "a discard above a released packet that still waits"
 
 cover "a lagging copy replaces an errored write"
   any_out & last_out = 0;
+
+cover "a flow restarts beyond its window"
+  restarted;
+
+cover "a restarted flow sends its packet"
+  restarted & any_out & last_out >= RING;

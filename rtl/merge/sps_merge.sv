@@ -250,9 +250,11 @@ module sps_merge
   // Sequence state
   // ===========================================================================
 
-  ring_t      param_ring;
-  logic       state_valid;
-  rules_out_t state_out;
+  ring_t             param_ring;
+  logic              state_valid;
+  rules_out_t        state_out;
+  logic [FLOW_W-1:0] probe_flow;
+  logic              probe_held;
 
   assign param_ring.ring_base = param_i.ring_base;
   assign param_ring.ring_log  = param_i.ring_log;
@@ -275,6 +277,8 @@ module sps_merge
       .init_addr_i   (init_addr_q),
       .valid_i       (r1_valid_q),
       .event_i       (r1_event_q),
+      .probe_flow_o  (probe_flow),
+      .probe_held_i  (probe_held),
       .valid_o       (state_valid),
       .out_o         (state_out)
   );
@@ -317,22 +321,25 @@ module sps_merge
   // Claims and late drops update the per-leg highest
   assign outcome6      = state_out.outcome;
   assign order_count   = state_valid && (state_out.claim || (outcome6 == OUT_LATE));
-  assign order_restart = state_valid && ((outcome6 == OUT_RESYNC) || (outcome6 == OUT_RESYNC_FAR));
+  assign order_restart = state_valid && ((outcome6 == OUT_RESYNC) || (outcome6 == OUT_RESYNC_FAR)
+                                     || (outcome6 == OUT_RESTART));
   assign order_clear   = state_valid && (kind6 == EV_COMMAND) && (cmd6 == FLOW_CMD_ENABLE);
 
   sps_slot_manager u_slot_manager (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_i     (init_q),
-      .init_addr_i(init_addr_q),
-      .op_i       (slot_op),
-      .flow_i     (flow6),
-      .ext_i      (state_out.ext),
-      .ring_i     (state_out.ring),
-      .free_slot_i(release6.slot),
-      .free_mask_i(release6.mask),
-      .result_o   (slot_result),
-      .claimed_o  (claimed_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_i      (init_q),
+      .init_addr_i (init_addr_q),
+      .op_i        (slot_op),
+      .flow_i      (flow6),
+      .ext_i       (state_out.ext),
+      .ring_i      (state_out.ring),
+      .free_slot_i (release6.slot),
+      .free_mask_i (release6.mask),
+      .result_o    (slot_result),
+      .probe_flow_i(probe_flow),
+      .probe_held_o(probe_held),
+      .claimed_o   (claimed_o)
   );
 
   sps_merge_order u_order (
@@ -395,7 +402,7 @@ module sps_merge
   assign carry10 = carry_q[LAST_STAGE];
   assign outcome10 = outcome_q[LAST_STAGE];
   assign claims10  = (outcome10 == OUT_START) || (outcome10 == OUT_WINDOW)
-                   || (outcome10 == OUT_RESYNC);
+                   || (outcome10 == OUT_RESYNC) || (outcome10 == OUT_RESTART);
   assign ordered10 = claims10 || (outcome10 == OUT_LATE);
 
   assign dec_valid_o = out_valid_q[LAST_STAGE]
@@ -414,8 +421,8 @@ module sps_merge
     dec_o.slot = slot_result.slot;
     dec_o.timestamp = carry10.timestamp;
     dec_o.arrival = carry10.arrival;
-    dec_o.start = slot_result.accepted && (outcome10 == OUT_START);
-    dec_o.resync = slot_result.accepted && (outcome10 == OUT_RESYNC);
+    dec_o.start = slot_result.accepted && ((outcome10 == OUT_START) || (outcome10 == OUT_RESTART));
+    dec_o.resync = slot_result.accepted && ((outcome10 == OUT_RESYNC) || (outcome10 == OUT_RESTART));
   end
 
   assign cnt_valid_o = out_valid_q[LAST_STAGE] && (carry10.kind == EV_PACKET);
@@ -433,7 +440,8 @@ module sps_merge
     cnt_o.stale        = (outcome10 == OUT_STALE);
     cnt_o.out_of_order = ordered10 && out_of_order_q;
     cnt_o.lost         = ordered10 ? lost_q : '0;
-    cnt_o.resync       = (outcome10 == OUT_RESYNC) || (outcome10 == OUT_RESYNC_FAR);
+    cnt_o.resync       = (outcome10 == OUT_RESYNC) || (outcome10 == OUT_RESYNC_FAR)
+                       || (outcome10 == OUT_RESTART);
     cnt_o.disabled     = (outcome10 == OUT_DISABLED);
   end
 
@@ -480,6 +488,46 @@ module sps_merge
   end
 
   `SPS_ASSERT(a_one_decision, dec_valid_o == admitted_q[LAST_STAGE-1])
+
+  // Slot ops of the last cycles, kept apart from the slot manager. The
+  // rules decided a restart two cycles before stage 6, when the ops of the
+  // seven events ahead had not yet been counted.
+  localparam int unsigned HELD_SPAN = 7;
+
+  logic [HELD_SPAN:1]             op_history_q;
+  logic [HELD_SPAN:1][FLOW_W-1:0] op_flow_history_q;
+  logic                           restart6;
+  logic                           restart_in_flight;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_history_q      <= '0;
+      op_flow_history_q <= '0;
+    end else begin
+      op_history_q      <= {op_history_q[HELD_SPAN-1:1], slot_op != SLOT_NONE};
+      op_flow_history_q <= {op_flow_history_q[HELD_SPAN-1:1], flow6};
+    end
+  end
+
+  always_comb begin
+    restart_in_flight = 1'b0;
+    for (int d = 1; d <= HELD_SPAN; d++) begin
+      if (op_history_q[d] && (op_flow_history_q[d] == flow6)) begin
+        restart_in_flight = 1'b1;
+      end
+    end
+  end
+
+  assign restart6 = state_valid && (outcome6 == OUT_RESTART);
+
+  `SPS_ASSERT(a_restart_empty_flow, restart6 |-> !claimed_o[flow6] && !restart_in_flight)
+  `SPS_ASSERT(a_restart_claims, restart6 |-> (slot_op == SLOT_CLAIM))
+  `SPS_ASSERT(a_restart_accepted,
+              out_valid_q[LAST_STAGE] && (outcome10 == OUT_RESTART) |-> slot_result.accepted)
+  `SPS_ASSERT(a_restart_flags, dec_valid_o && (outcome10 == OUT_RESTART)
+                               |-> dec_o.start && dec_o.resync && (dec_o.kind == DEC_ACCEPT))
+  `SPS_COVER(c_restart, dec_valid_o && (outcome10 == OUT_RESTART))
+  `SPS_COVER(c_restart_held, dec_valid_o && (outcome10 == OUT_RESYNC_FAR))
 `endif
 
 endmodule

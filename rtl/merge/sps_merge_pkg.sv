@@ -122,7 +122,8 @@ package sps_merge_pkg;
     OUT_RESYNC     = 4'd9,
     OUT_COMMAND    = 4'd10,
     OUT_FREE       = 4'd11,
-    OUT_RESYNC_FAR = 4'd12
+    OUT_RESYNC_FAR = 4'd12,
+    OUT_RESTART    = 4'd13
   } outcome_e;
 
   typedef struct packed {

@@ -16,6 +16,7 @@ module sps_merge_rules
     input  logic                           stale_recent_i,
     input  logic         [   NUM_LEGS-1:0] holdoff_passed_i,
     input  logic         [RUN_COUNT_W-1:0] run_length_i,
+    input  logic                           flow_held_i,
     output flow_state_t                    state_o,
     output outcome_e                       outcome_o,
     output logic                           claim_o,
@@ -165,9 +166,17 @@ module sps_merge_rules
     end
   end
 
-  // A resync packet that lands at or past B + N is dropped as too far, and
-  // the new mapping stands with H unchanged.
+  // A resync packet that lands at or past B + N restarts the flow at the
+  // packet when the flow holds no slot. Otherwise it is dropped as too far,
+  // and the new mapping stands with H unchanged.
   assign resync_far = (high_resync >= ring_size_i);
+
+  // Restart window, with the packet at B so that O - B is -seq
+  logic [EXT_W-1:0] restart_base;
+  logic [SEQ_W-1:0] restart_offset;
+
+  assign restart_base   = state_i.base + EXT_W'(high_resync);
+  assign restart_offset = SEQ_W'(-event_i.seq);
 
   // ===========================================================================
   // Outcome
@@ -189,7 +198,11 @@ module sps_merge_rules
       end else if (stale) begin
         outcome_o = OUT_STALE;
       end else if (candidate && trigger) begin
-        outcome_o = resync_far ? OUT_RESYNC_FAR : OUT_RESYNC;
+        if (!resync_far) begin
+          outcome_o = OUT_RESYNC;
+        end else begin
+          outcome_o = flow_held_i ? OUT_RESYNC_FAR : OUT_RESTART;
+        end
       end else if (!same_ssrc) begin
         outcome_o = OUT_NEW_SSRC;
       end else if (late) begin
@@ -207,7 +220,7 @@ module sps_merge_rules
   end
 
   assign claim_o = (outcome_o == OUT_START) || (outcome_o == OUT_WINDOW)
-                 || (outcome_o == OUT_RESYNC);
+                 || (outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESTART);
 
   // ===========================================================================
   // Next state
@@ -257,7 +270,7 @@ module sps_merge_rules
         state_o.seen_valid[leg] = 1'b1;
         state_o.seen_time[leg]  = event_i.stamp;
       end
-      OUT_RESYNC, OUT_RESYNC_FAR: begin
+      OUT_RESYNC, OUT_RESYNC_FAR, OUT_RESTART: begin
         state_o.prev_valid   = 1'b1;
         state_o.prev_differs = !same_ssrc;
         state_o.prev_ssrc    = state_i.ssrc;
@@ -268,6 +281,13 @@ module sps_merge_rules
         state_o.run          = '0;
         if (outcome_o == OUT_RESYNC) begin
           state_o.high_rel        = high_resync;
+          state_o.seen_valid[leg] = 1'b1;
+          state_o.seen_time[leg]  = event_i.stamp;
+        end
+        if (outcome_o == OUT_RESTART) begin
+          state_o.base            = restart_base;
+          state_o.offset_rel      = restart_offset;
+          state_o.high_rel        = '0;
           state_o.seen_valid[leg] = 1'b1;
           state_o.seen_time[leg]  = event_i.stamp;
         end
@@ -302,12 +322,16 @@ module sps_merge_rules
     if (outcome_o == OUT_START) begin
       ext_base_o = {{(EXT_W - SEQ_W) {event_i.seq[SEQ_W-1]}}, event_i.seq};
       ext_rel_o  = '0;
+    end else if (outcome_o == OUT_RESTART) begin
+      ext_base_o = restart_base;
+      ext_rel_o  = '0;
     end else if ((outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESYNC_FAR)) begin
       ext_rel_o = {1'b0, high_resync};
     end
   end
 
-  assign resync_set_o = (outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESYNC_FAR);
+  assign resync_set_o = (outcome_o == OUT_RESYNC) || (outcome_o == OUT_RESYNC_FAR)
+                      || (outcome_o == OUT_RESTART);
 
   always_comb begin
     seen_set_o = '0;
@@ -356,7 +380,15 @@ module sps_merge_rules
               resync_set_o |-> (SEQ_W'(high_resync - state_i.high_rel) == SEQ_W'(count_new)))
   `SPS_ASSERT(a_rules_stale_recent,
               (outcome_o == OUT_STALE) |-> state_i.prev_valid && stale_recent_i)
+  `SPS_ASSERT(a_rules_restart_empty, (outcome_o == OUT_RESTART) |-> !flow_held_i && resync_far)
+  `SPS_ASSERT(a_rules_far_held, (outcome_o == OUT_RESYNC_FAR) |-> flow_held_i)
+  `SPS_ASSERT(a_rules_restart_window,
+              (outcome_o == OUT_RESTART) |-> (state_o.high_rel == '0)
+                                          && (state_o.base == restart_base)
+                                          && (restart_base - state_i.base >= EXT_W'(ring_size_i)))
   `SPS_COVER(c_rules_resync_far, outcome_o == OUT_RESYNC_FAR)
+  `SPS_COVER(c_rules_restart, outcome_o == OUT_RESTART)
+  `SPS_COVER(c_rules_restart_late_run, (outcome_o == OUT_RESTART) && same_ssrc && late)
   `SPS_COVER(c_rules_too_far_near_high, (outcome_o == OUT_TOO_FAR) && !too_far_run)
   `SPS_COVER(c_rules_stale_by_sequence,
              (outcome_o == OUT_STALE) && !state_i.prev_differs && !same_ssrc)

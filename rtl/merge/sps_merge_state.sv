@@ -25,6 +25,10 @@ module sps_merge_state
     input logic         valid_i,
     input merge_event_t event_i,
 
+    // Slots held at the slot manager
+    output logic [FLOW_W-1:0] probe_flow_o,
+    input  logic              probe_held_i,
+
     // Outcome, five cycles later
     output logic       valid_o,
     output rules_out_t out_o
@@ -90,6 +94,7 @@ module sps_merge_state
 
   logic                        s4_valid_q;
   merge_event_t                s4_event_q;
+  logic                        s4_held_q;
   logic         [   EXT_W-1:0] s4_free_next_q;
   flow_state_t                 s4_state_q;
   ring_t                       s4_ring_q;
@@ -107,6 +112,7 @@ module sps_merge_state
 
   logic                        s5_valid_q;
   logic                        s5_write_q;
+  logic                        s5_slot_op_q;
   logic         [  FLOW_W-1:0] s5_flow_q;
   flow_state_t                 s5_state_q;
   outcome_e                    s5_outcome_q;
@@ -264,12 +270,22 @@ module sps_merge_state
     end
   end
 
+  // A claim or FREE of the flow that the slot manager has not yet counted
+  // holds the flow. The test is made here and registered to keep it off the
+  // rules stage. The slot manager answers for stages 6 to 11 and stage 5 is
+  // compared here, and the event just ahead is added in stage 4.
+  logic s3_held;
+
+  assign probe_flow_o = s3_event_q.flow;
+  assign s3_held      = probe_held_i || (s5_slot_op_q && (s5_flow_q == s3_event_q.flow));
+
   logic [RUN_COUNT_W-1:0] s4_run_length_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q        <= 1'b0;
       s4_event_q        <= '0;
+      s4_held_q         <= 1'b0;
       s4_free_next_q    <= '0;
       s4_state_q        <= '0;
       s4_ring_q         <= '0;
@@ -288,6 +304,7 @@ module sps_merge_state
     end else begin
       s4_valid_q        <= s3_valid_q;
       s4_event_q        <= s3_event_q;
+      s4_held_q         <= s3_held;
       s4_free_next_q    <= s3_free_next_q;
       s4_state_q        <= s3_state;
       s4_ring_q         <= s3_ring_q;
@@ -323,8 +340,10 @@ module sps_merge_state
   logic        [   REL_W-1:0] rules_ext_rel;
   logic                       rules_resync_set;
   logic        [NUM_LEGS-1:0] rules_seen_set;
+  logic                       flow_held;
 
-  assign s4_fwd1  = s4_near_q;
+  assign s4_fwd1   = s4_near_q;
+  assign flow_held = s4_held_q || (s4_near_q && s5_slot_op_q);
   assign s4_state = s4_fwd1 ? s5_state_q : s4_state_q;
 
   always_comb begin
@@ -357,6 +376,7 @@ module sps_merge_state
       .stale_recent_i  (stale_recent),
       .holdoff_passed_i(holdoff_passed),
       .run_length_i    (s4_run_length_q),
+      .flow_held_i     (flow_held),
       .state_o         (rules_state),
       .outcome_o       (rules_outcome),
       .claim_o         (rules_claim),
@@ -370,6 +390,7 @@ module sps_merge_state
     if (!rst_ni) begin
       s5_valid_q      <= 1'b0;
       s5_write_q      <= 1'b0;
+      s5_slot_op_q    <= 1'b0;
       s5_flow_q       <= '0;
       s5_state_q      <= '0;
       s5_outcome_q    <= OUT_NONE;
@@ -382,6 +403,7 @@ module sps_merge_state
     end else begin
       s5_valid_q      <= s4_valid_q;
       s5_write_q      <= s4_writes;
+      s5_slot_op_q    <= s4_valid_q && (rules_claim || (s4_event_q.kind == EV_FREE));
       s5_flow_q       <= s4_event_q.flow;
       s5_state_q      <= rules_state;
       s5_outcome_q    <= s4_valid_q ? rules_outcome : OUT_NONE;
@@ -436,6 +458,9 @@ module sps_merge_state
   `SPS_COVER(c_state_fwd4, s2_valid_q && !s2_match5 && s2_match6)
   `SPS_COVER(c_state_resync, s5_resync_set_q)
   `SPS_COVER(c_state_resync_far, s5_outcome_q == OUT_RESYNC_FAR)
+  `SPS_COVER(c_state_restart, s5_outcome_q == OUT_RESTART)
+  `SPS_COVER(c_state_held_by_next, s4_valid_q && !s4_held_q && s4_near_q && s5_slot_op_q)
+  `SPS_COVER(c_state_held_by_stage5, s3_valid_q && !probe_held_i && s3_held)
 
 `ifdef SPS_ASSERTIONS_ON
   // H stays between B - 1 and B + 2^15 - 1, the range the window tests rely on

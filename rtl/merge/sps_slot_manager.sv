@@ -24,6 +24,10 @@ module sps_slot_manager
     // Claim result, four cycles later
     output slot_result_t result_o,
 
+    // Slots of one flow claimed or in flight
+    input  logic [FLOW_W-1:0] probe_flow_i,
+    output logic              probe_held_o,
+
     output logic [NUM_FLOWS-1:0] claimed_o
 );
 
@@ -378,6 +382,26 @@ module sps_slot_manager
   end
 
   assign claimed_o = claimed_q;
+
+  // ===========================================================================
+  // Probe of one flow
+  // ===========================================================================
+
+  // The probe sees the claimed flag as it will be in the next cycle, so an
+  // op in stage 11 counts by its result and every earlier op as held.
+  logic probe_counted;
+  logic probe_in_flight;
+
+  assign probe_counted = (m11_count_q && (m11_flow_q == probe_flow_i)) ? (count_new != '0)
+                                                                       : claimed_q[probe_flow_i];
+
+  assign probe_in_flight = ((op_i != SLOT_NONE) && (flow_i == probe_flow_i))
+                         || ((m7_op_q != SLOT_NONE) && (m7_flow_q == probe_flow_i))
+                         || ((m8_op_q != SLOT_NONE) && (m8_flow_q == probe_flow_i))
+                         || ((m9_op_q != SLOT_NONE) && (m9_flow_q == probe_flow_i))
+                         || ((m10_op_q != SLOT_NONE) && (m10_flow_q == probe_flow_i));
+
+  assign probe_held_o = probe_counted || probe_in_flight;
 
   // ===========================================================================
   // Assertions

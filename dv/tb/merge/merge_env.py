@@ -24,9 +24,9 @@ CLAIMED_LATENCY = 12
 
 LK_EVENT = [("kind", 2), ("hit", 1), ("flow", 9), ("cmd", 2), ("leg", 1), ("dst_ip", 32),
             ("dst_port", 16), ("seq", 16), ("timestamp", 32), ("ssrc", 32), ("length", 12),
-            ("buf_ptr", 8), ("arrival", 64)]
+            ("buf_ptr", 9), ("arrival", 64)]
 FREE = [("flow", 9), ("ext_seq", 32), ("slot", 14), ("word", 1), ("mask", 64), ("advance", 1)]
-DECISION = [("kind", 2), ("cmd", 2), ("leg", 1), ("buf_ptr", 8), ("length", 12), ("flow", 9),
+DECISION = [("kind", 2), ("cmd", 2), ("leg", 1), ("buf_ptr", 9), ("length", 12), ("flow", 9),
             ("ext_seq", 32), ("slot", 14), ("timestamp", 32), ("arrival", 64), ("start", 1),
             ("resync", 1)]
 COUNT = [("flow", 9), ("leg", 1), ("received", 1), ("accepted", 1), ("duplicate", 1), ("late", 1),
@@ -117,6 +117,7 @@ class MergeEnv:
         self.presented_free = [None, None, None]
         self.pending = deque()
         self.results = []
+        self.releases = []
         self.writer_queue = 0
         self.pop_chance = 1.0
         self.free_chance = 1.0
@@ -204,7 +205,7 @@ class MergeEnv:
         pkt = Packet(flow=flow, leg=leg, seq=seq & 0xFFFF, ssrc=ssrc, hit=hit,
                      timestamp=extra.get("timestamp", self.rng.getrandbits(32)),
                      length=extra.get("length", self.rng.randint(40, 2048)),
-                     buf_ptr=extra.get("buf_ptr", self.rng.getrandbits(8)),
+                     buf_ptr=extra.get("buf_ptr", self.rng.getrandbits(9)),
                      arrival=extra.get("arrival"))
         self.events.append((gap, pkt))
         return pkt
@@ -379,8 +380,8 @@ class MergeEnv:
 
     def _admit(self, item):
         if isinstance(item, Packet):
-            dec, cnt = self.model.packet(item, item.arrival)
-            second = checked_fields(*self.designer.packet(item, item.arrival))
+            dec, cnt = self.model.packet(item, item.arrival, self.cycle)
+            second = checked_fields(*self.designer.packet(item, item.arrival, self.cycle))
             if second != checked_fields(dec, cnt):
                 self.errors.append(f"cycle {self.cycle}, event {item}: the block model gives "
                                    f"{checked_fields(dec, cnt)}, the unit reference {second}")
@@ -398,8 +399,11 @@ class MergeEnv:
                                         int(self.model.claimed_count[flow] != 0)))
 
     def _admit_free(self, free):
-        self.model.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask)
-        self.designer.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask)
+        self.releases.append((self.cycle, free))
+        self.model.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask,
+                        self.cycle)
+        self.designer.free(free.flow, free.ext, free.slot, free.advance, free.word, free.mask,
+                           self.cycle)
         slots = self.claimed_slots.setdefault(free.flow, set())
         if free.word:
             for bit in range(64):

@@ -12,7 +12,8 @@ if str(MODEL) not in sys.path:
 from sps_model import merge as shared  # noqa: E402
 from sps_model.params import FlowParams, GlobalConfig  # noqa: E402
 
-from merge_ref import DEC_ACCEPT, DEC_COMMAND, DEC_DROP, CMD_DISABLE, CMD_ENABLE, Count, Decision  # noqa: E402
+from merge_ref import (DEC_ACCEPT, DEC_COMMAND, DEC_DROP, CMD_DISABLE, CMD_ENABLE, HELD_SPAN,  # noqa: E402
+                       Count, Decision)
 
 WORD_BITS = 64
 
@@ -27,6 +28,28 @@ COUNT_OF = {
     shared.CANDIDATE: None,
 }
 
+# Decisions that reach the slot manager as a claim
+CLAIMS = (shared.ACCEPT, shared.DUPLICATE, shared.OVERRUN)
+
+
+class PipelinedMerge(shared.Merge):
+    """The block model applies claims and FREEs at once. In the unit a claim
+    or FREE reaches the claimed count HELD_SPAN cycles after its admission,
+    and until then it holds its flow for the restart of Section 9.4."""
+
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.cycle = None
+        self.slot_op_cycle = [None] * len(self.flows)
+
+    def slot_op(self, flow):
+        self.slot_op_cycle[flow] = self.cycle
+
+    def holds_slot(self, flow):
+        last = self.slot_op_cycle[flow]
+        in_flight = self.cycle is not None and last is not None and self.cycle - last <= HELD_SPAN
+        return super().holds_slot(flow) or in_flight
+
 
 class SharedMerge:
     """Expected values from sps_model.merge, one admitted event at a time,
@@ -38,7 +61,7 @@ class SharedMerge:
                                    leg_holdoff=leg_holdoff)
         # Rings start cleared, as the unit's initialization leaves them
         self.params = [FlowParams(ring_base=0, ring_log=0) for _ in range(flows)]
-        self.merge = shared.Merge(self.config, self.params, flows, slots)
+        self.merge = PipelinedMerge(self.config, self.params, flows, slots)
 
     # =========================================================================
     # Configuration
@@ -89,14 +112,19 @@ class SharedMerge:
             self.merge.disable(flow)
         return Decision(DEC_COMMAND, flow, cmd=cmd)
 
-    def free(self, flow, ext, slot, advance, word=False, mask=0):
+    def free(self, flow, ext, slot, advance, word=False, mask=0, cycle=None):
+        self.merge.cycle = cycle
+        self.merge.slot_op(flow)
         if word:
             self.merge.free_word(flow, slot // WORD_BITS, mask)
         else:
             self.merge.free(flow, ext, slot, advance)
 
-    def packet(self, pkt, now):
+    def packet(self, pkt, now, cycle=None):
+        self.merge.cycle = cycle
         decided = self.merge.packet(pkt.flow if pkt.hit else None, pkt.leg, pkt.seq, pkt.ssrc, now)
+        if decided.kind in CLAIMS:
+            self.merge.slot_op(pkt.flow)
         dec = Decision(DEC_DROP, pkt.flow, pkt.leg, buf_ptr=pkt.buf_ptr, length=pkt.length,
                        timestamp=pkt.timestamp, arrival=pkt.arrival, ext=decided.ext)
         cnt = Count(pkt.flow, pkt.leg)

@@ -17,6 +17,10 @@ CMD_NONE = 0
 CMD_ENABLE = 1
 CMD_DISABLE = 2
 
+# Cycles after its admission in which a claim or FREE has not yet reached
+# the claimed count, as seen by the rules of a later packet
+HELD_SPAN = 7
+
 
 def sext16(value):
     value &= MASK16
@@ -125,6 +129,7 @@ class MergeRef:
         self.rings = [(0, 0)] * flows
         self.claimed = {}
         self.claimed_count = [0] * flows
+        self.slot_op_cycle = [None] * flows
 
     def run_length(self, flow):
         return min(max(self.resync_k, 1), self.ring_size(flow))
@@ -150,8 +155,9 @@ class MergeRef:
             self.flows[flow].enabled = False
         return Decision(DEC_COMMAND, flow, cmd=cmd)
 
-    def free(self, flow, ext, slot, advance, word=False, mask=0):
+    def free(self, flow, ext, slot, advance, word=False, mask=0, cycle=None):
         state = self.flows[flow]
+        self.slot_op_cycle[flow] = cycle
         if word:
             for bit in range(64):
                 if mask >> bit & 1:
@@ -171,7 +177,14 @@ class MergeRef:
     # Packets
     # =========================================================================
 
-    def packet(self, pkt, now):
+    def held(self, flow, cycle):
+        """True while the flow holds a slot or a claim or FREE is on its way."""
+        if self.claimed_count[flow]:
+            return True
+        last = self.slot_op_cycle[flow]
+        return cycle is not None and last is not None and cycle - last <= HELD_SPAN
+
+    def packet(self, pkt, now, cycle=None):
         dec = Decision(DEC_DROP, pkt.flow, pkt.leg, buf_ptr=pkt.buf_ptr, length=pkt.length,
                        timestamp=pkt.timestamp, arrival=pkt.arrival)
         cnt = Count(pkt.flow, pkt.leg)
@@ -191,7 +204,7 @@ class MergeRef:
             state.offset = 0
             state.high = ext
             state.base = ext
-            self._claim(pkt, state, ext, dec, cnt, now)
+            self._claim(pkt, state, ext, dec, cnt, now, cycle)
             dec.start = dec.kind == DEC_ACCEPT
             return dec, cnt
 
@@ -218,18 +231,25 @@ class MergeRef:
             reason, late_run = "too_far", False
         else:
             state.runs[pkt.leg] = None
-            self._claim(pkt, state, ext, dec, cnt, now)
+            self._claim(pkt, state, ext, dec, cnt, now, cycle)
             return dec, cnt
 
         if self._candidate(state, pkt, late_run, now):
             cnt.resync = True
             ext = self._extend(state.high, pkt.seq, state.offset)
+            restart = False
             if not serial_lt(ext, (state.base + ring) & MASK32):
-                dec.ext = ext
-                cnt.too_far = True
-                return dec, cnt
-            self._claim(pkt, state, ext, dec, cnt, now)
+                if self.held(pkt.flow, cycle):
+                    dec.ext = ext
+                    cnt.too_far = True
+                    return dec, cnt
+                state.base = ext
+                state.high = ext
+                restart = True
+            self._claim(pkt, state, ext, dec, cnt, now, cycle)
             dec.resync = dec.kind == DEC_ACCEPT
+            dec.start = restart and dec.kind == DEC_ACCEPT
+            assert not restart or dec.start, "a restart finds its slot claimed"
             return dec, cnt
         if reason == "late":
             cnt.late = True
@@ -298,8 +318,9 @@ class MergeRef:
         else:
             cnt.out_of_order = True
 
-    def _claim(self, pkt, state, ext, dec, cnt, now):
+    def _claim(self, pkt, state, ext, dec, cnt, now, cycle):
         flow = pkt.flow
+        self.slot_op_cycle[flow] = cycle
         state.seen[pkt.leg] = now
         state.high = serial_max(state.high, ext)
         self._order(pkt, state, ext, cnt)

@@ -699,6 +699,225 @@ async def run_length_at_most_ring(dut):
 
 
 # =============================================================================
+# Restart of an empty flow
+# =============================================================================
+
+
+async def stopped_flow(env, flow):
+    """N = 4, K = 2: B moves to 10, 10 to 12 are lost on both legs and 13 is
+    accepted, so H = 13 = B + N - 1."""
+    env.enable(flow)
+    env.send(flow, 0, 9, SSRC_A)
+    await env.drain()
+    env.free(EGRESS, Free(flow, 9, env.designer.slot_of(flow, 9), True))
+    await env.drain()
+    env.send(flow, 0, 13, SSRC_A)
+    env.send(flow, 1, 13, SSRC_A)
+    await env.drain()
+    return Free(flow, 13, env.designer.slot_of(flow, 13), advance=False)
+
+
+def flow_totals(env, flow, names=("accepted", "too_far", "resync", "late", "duplicate")):
+    rows = [r for r in env.packet_results() if r.item.flow == flow]
+    return {name: sum(r.count[name] for r in rows) for name in names}
+
+
+@cocotb.test()
+async def restart_empty_flow_u2(dut):
+    """N = 4, K = 2: the write of 13 fails, so its FREE comes back without
+    advance and the flow holds nothing. 14 to 17 are too far and the resync
+    on 18 restarts the flow at B = H = 15."""
+    env = MergeEnv(dut, seed=30)
+    await env.start(ring_params=[(80, 3700, 2)])
+    failed = await stopped_flow(env, 80)
+    env.free(PLAYOUT, failed)
+    await env.drain()
+
+    since = env.queued_packets()
+    for seq in range(14, 19):
+        env.send(80, 0, seq, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["too_far"] * 4 + ["accepted"], outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 0, 0, 0, 1]
+    restart = rows[-1].decision
+    assert (restart["start"], restart["resync"], restart["ext_seq"]) == (1, 1, 15), restart
+    assert rows[-1].count["lost"] == 0
+
+    # The new window is [15, 19), and leg 1's copies of the run are late
+    since = env.queued_packets()
+    for seq in (19, 20, 21):
+        env.send(80, 0, seq, SSRC_A)
+    env.send(80, 1, 17, SSRC_A)
+    env.send(80, 1, 16, SSRC_A)
+    await env.drain()
+    assert outcomes(env, since) == ["accepted"] * 3 + ["late", "late"], outcomes(env, since)
+    assert accepted_exts(env, 80, since) == [16, 17, 18]
+    assert not any(r.decision["start"] for r in env.packet_results()[since:])
+    assert flow_totals(env, 80) == dict(accepted=6, too_far=4, resync=1, late=2, duplicate=1)
+    assert env.designer.claimed_count[80] == 4
+
+
+@cocotb.test()
+async def restart_after_held_slot(dut):
+    """As the U2 case, but 13 still holds its slot: the resync on 18 stands
+    and drops its packet, and once 13 is freed the next run restarts."""
+    env = MergeEnv(dut, seed=31)
+    await env.start(ring_params=[(81, 3704, 2)])
+    held = await stopped_flow(env, 81)
+
+    since = env.queued_packets()
+    for seq in range(14, 19):
+        env.send(81, 0, seq, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["too_far"] * 5, outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 0, 0, 0, 1]
+
+    # The new mapping puts 18 at 15, so 19 at 16 is within N of H and no
+    # candidate. 20 and 21 form the next run.
+    env.free(PLAYOUT, held)
+    await env.drain()
+    since = env.queued_packets()
+    for seq in range(19, 23):
+        env.send(81, 0, seq, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["too_far", "too_far", "accepted", "accepted"], \
+        outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 0, 1, 0]
+    assert (rows[2].decision["start"], rows[2].decision["resync"]) == (1, 1)
+    assert accepted_exts(env, 81, since) == [15, 16]
+    assert flow_totals(env, 81) == dict(accepted=4, too_far=7, resync=2, late=0, duplicate=1)
+
+
+@cocotb.test()
+async def restart_by_late_run(dut):
+    """A late run of leg 1, with leg 0 quiet for the holdoff, resyncs the
+    stopped flow and maps 6 to H + K = 15, so the empty flow restarts."""
+    env = MergeEnv(dut, seed=35, leg_holdoff=3000)
+    await env.start(ring_params=[(88, 3736, 2)])
+    failed = await stopped_flow(env, 88)
+    env.free(PLAYOUT, failed)
+    await env.drain()
+    await env.run_cycles(1600)
+
+    since = env.queued_packets()
+    for seq in (5, 6, 7):
+        env.send(88, 1, seq, SSRC_A)
+    await env.drain()
+    rows = env.packet_results()[since:]
+    assert outcomes(env, since) == ["late", "accepted", "accepted"], outcomes(env, since)
+    assert [r.count["resync"] for r in rows] == [0, 1, 0]
+    assert (rows[1].decision["start"], rows[1].decision["resync"]) == (1, 1)
+    assert accepted_exts(env, 88, since) == [15, 16]
+
+
+@cocotb.test()
+async def restart_held_by_free_in_flight(dut):
+    """The FREE of 13 is admitted 1 to 8 cycles before the resync packet 18.
+    Up to 7 cycles it has not reached the claimed count and the resync
+    stands, at 8 the flow restarts."""
+    env = MergeEnv(dut, seed=32)
+    flows = {distance: 81 + distance for distance in range(1, 9)}
+    await env.start(ring_params=[(flow, 3712 + 4 * distance, 2)
+                                 for distance, flow in flows.items()])
+    for distance, flow in flows.items():
+        failed = await stopped_flow(env, flow)
+
+        # The release waits for the first cycle without a packet
+        since = env.queued_packets()
+        env.free(PLAYOUT, failed)
+        for seq in range(14, 18):
+            env.send(flow, 0, seq, SSRC_A)
+        env.send(flow, 0, 18, SSRC_A, gap=distance)
+        await env.drain()
+        rows = env.packet_results()[since:]
+        got = outcomes(env, since)
+        released = [cycle for cycle, free in env.releases if free is failed]
+        assert len(released) == 1 and rows[-1].cycle - released[0] == distance
+        assert rows[-1].count["resync"] == 1, (distance, got)
+        if distance <= 7:
+            assert got == ["too_far"] * 5, (distance, got)
+
+            # Nothing in flight now, so the next run restarts
+            since = env.queued_packets()
+            for seq in (19, 20, 21):
+                env.send(flow, 0, seq, SSRC_A)
+            await env.drain()
+            got = outcomes(env, since)
+            assert got == ["too_far", "too_far", "accepted"], (distance, got)
+        else:
+            assert got == ["too_far"] * 4 + ["accepted"], (distance, got)
+        restart = [r for r in env.packet_results() if r.item.flow == flow][-1].decision
+        assert (restart["start"], restart["resync"], restart["ext_seq"]) == (1, 1, 15), restart
+
+
+@cocotb.test()
+async def restart_held_by_claim_in_flight(dut):
+    """The flow is empty when leg 1's 12 is accepted 1 to 8 cycles before
+    the resync packet 18. The claim has not reached the claimed count for
+    up to 7 cycles, and the resync stands at every distance."""
+    env = MergeEnv(dut, seed=34)
+    flows = {distance: 91 + distance for distance in range(1, 9)}
+    await env.start(ring_params=[(flow, 3840 + 4 * distance, 2)
+                                 for distance, flow in flows.items()])
+    for distance, flow in flows.items():
+        failed = await stopped_flow(env, flow)
+        env.free(PLAYOUT, failed)
+        await env.drain()
+
+        since = env.queued_packets()
+        for seq in range(14, 18):
+            env.send(flow, 0, seq, SSRC_A)
+        env.send(flow, 1, 12, SSRC_A)
+        env.send(flow, 0, 18, SSRC_A, gap=distance - 1)
+        await env.drain()
+        rows = env.packet_results()[since:]
+        got = outcomes(env, since)
+        assert rows[-1].cycle - rows[-2].cycle == distance
+        assert got == ["too_far"] * 4 + ["accepted", "too_far"], (distance, got)
+        assert rows[-1].count["resync"] == 1, distance
+        assert accepted_exts(env, flow, since) == [12]
+
+
+@cocotb.test()
+async def restart_back_to_back(dut):
+    """Candidates of the flow in consecutive cycles: the dropped candidate
+    just ahead holds no slot, so the resync restarts, and the packets right
+    behind the restart see the new window."""
+    env = MergeEnv(dut, seed=33)
+    await env.start(ring_params=[(90, 3800, 2), (91, 3804, 2)])
+
+    # One leg at line rate
+    failed = await stopped_flow(env, 90)
+    env.free(PLAYOUT, failed)
+    await env.drain()
+    since = env.queued_packets()
+    for seq in range(14, 22):
+        env.send(90, 0, seq, SSRC_A)
+    await env.drain()
+    assert outcomes(env, since) == ["too_far"] * 4 + ["accepted"] * 4, outcomes(env, since)
+    assert accepted_exts(env, 90, since) == [15, 16, 17, 18]
+    assert env.packet_results()[since + 4].decision["start"] == 1
+
+    # Both legs interleaved, each copy in the cycle after the other
+    failed = await stopped_flow(env, 91)
+    env.free(PLAYOUT, failed)
+    await env.drain()
+    since = env.queued_packets()
+    for seq in range(14, 21):
+        env.send(91, 0, seq, SSRC_A)
+        env.send(91, 1, seq, SSRC_A)
+    await env.drain()
+    got = outcomes(env, since)
+    assert got == ["too_far"] * 8 + ["accepted", "duplicate"] * 3, got
+    rows = env.packet_results()[since:]
+    assert [r.count["resync"] for r in rows] == [0] * 8 + [1] + [0] * 5
+    assert accepted_exts(env, 91, since) == [15, 16, 17]
+
+
+# =============================================================================
 # Reset
 # =============================================================================
 
