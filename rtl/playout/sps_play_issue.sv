@@ -107,6 +107,7 @@ module sps_play_issue
     issue_op_o.seq      = head_i.ext_seq;
     issue_op_o.slot     = head_i.slot;
     issue_op_o.length   = head_i.length;
+    issue_op_o.start    = head_i.start;
     issue_op_o.error    = head_i.error;
     issue_op_o.jump     = head_jump_i;
     issue_op_o.deadline = head_deadline_i;

@@ -79,6 +79,7 @@ module sps_playout
     in_payload.ext_seq = written_i.ext_seq;
     in_payload.slot    = written_i.slot;
     in_payload.length  = written_i.length;
+    in_payload.start   = written_i.start;
     in_payload.error   = written_i.error;
   end
 
@@ -546,7 +547,8 @@ module sps_playout
   assign old_state   = cur[7].state;
   assign credits_now = (CREDIT_W + 1)'(old_state.credits) + (CREDIT_W + 1)'(cur[7].op.credits);
   assign credit_now  = (credits_now != '0);
-  assign below       = old_state.started && seq_lt(cur[7].op.seq, old_state.pointer);
+  assign below       = old_state.started && !cur[7].op.start
+                    && seq_lt(cur[7].op.seq, old_state.pointer);
   assign target      = (cur[7].op.kind == OP_EVAL) ? first7.slot : cur[7].op.slot;
   assign target_bit  = SLOT_WORD_BITS'(1) << target[BIT_W-1:0];
   assign base_word   = target[SLOT_W-1:BIT_W];
@@ -563,11 +565,12 @@ module sps_playout
     if (cur[7].valid) begin
       case (cur[7].op.kind)
         OP_STORE: begin
-          // The first packet after enable sets P, even when its write failed
+          // The first packet after enable and the packet of a restart set
+          // P, even when the write failed
           discard      = !old_state.enabled || cur[7].op.error || below;
           commit_store = !discard;
           state_wr     = 1'b1;
-          if (old_state.enabled && !old_state.started) begin
+          if (old_state.enabled && (!old_state.started || cur[7].op.start)) begin
             new_state.started = 1'b1;
             new_state.pointer = cur[7].op.seq;
           end
@@ -610,6 +613,8 @@ module sps_playout
     commit.valid    = state_wr;
     commit.flow     = cur[7].op.flow;
     commit.state    = new_state;
+    commit.restart  = cur[7].valid && (cur[7].op.kind == OP_STORE) && cur[7].op.start
+                   && old_state.started;
     commit.stored   = commit_store;
     commit.seq      = cur[7].op.seq;
     commit.seq_next = cur[7].seq_next;
@@ -765,7 +770,7 @@ module sps_playout
   logic              forward;
   logic [SLOT_W-1:0] ring_top;
 
-  assign store_offset = cur[7].op.seq - old_state.pointer;
+  assign store_offset = cur[7].op.seq - new_state.pointer;
   assign ring_size    = EXT_W'(1) << cur[7].ring.ring_log;
   assign ring_top     = ~ring_mask(cur[7].ring.ring_log);
   assign ring_member  = (cur[7].op.slot & ring_top) == cur[7].ring.ring_base;
@@ -792,7 +797,7 @@ module sps_playout
   `SPS_ASSERT(a_play_pointer_forward,
               state_wr && old_state.started && new_state.started |-> forward)
   `SPS_ASSERT(a_play_store_new, commit_store |-> (base & target_bit) == '0)
-  `SPS_ASSERT(a_play_store_window, commit_store && old_state.started |-> store_offset < ring_size)
+  `SPS_ASSERT(a_play_store_window, commit_store && new_state.started |-> store_offset < ring_size)
   `SPS_ASSERT(a_play_store_in_ring, commit_store |-> ring_member)
 
   `SPS_COVER(c_play_release, released)
@@ -800,5 +805,6 @@ module sps_playout
   `SPS_COVER(c_play_late_copy,
              released && cur[7].other.valid && (cur[7].other.offset < s7_search_q.offset))
   `SPS_COVER(c_play_flush, free_push && free_data.word)
+  `SPS_COVER(c_play_restart, commit.restart && commit_store)
 
 endmodule

@@ -40,6 +40,7 @@ package sps_playout_pkg;
     logic [EXT_W-1:0]  ext_seq;
     logic [SLOT_W-1:0] slot;
     logic [LEN_W-1:0]  length;
+    logic              start;
     logic              error;
   } stream_payload_t;
 
@@ -93,6 +94,7 @@ package sps_playout_pkg;
     logic [EXT_W-1:0]        seq;
     logic [SLOT_W-1:0]       slot;
     logic [LEN_W-1:0]        length;
+    logic                    start;
     logic                    error;
     logic                    jump;
     logic [DEADLINE_W-1:0]   deadline;
@@ -115,6 +117,7 @@ package sps_playout_pkg;
     logic                    valid;
     logic [FLOW_W-1:0] flow;
     play_state_t             state;
+    logic                    restart;
     logic                    stored;
     logic [EXT_W-1:0]        seq;
     logic [EXT_W-1:0]        seq_next;
@@ -233,7 +236,13 @@ package sps_playout_pkg;
     if (last.valid && (last.flow == stage.op.flow)) begin
       next.state = last.state;
     end
-    if (stage.searched && last.stored && (last.flow == stage.op.flow)
+
+    // A restart moves P under a search that started from the old P, so the
+    // search is dropped and the restart's own evaluation follows it
+    if (last.valid && last.restart && (last.flow == stage.op.flow)) begin
+      next.searched = 1'b0;
+    end
+    if (next.searched && last.stored && (last.flow == stage.op.flow)
         && (!stage.other.valid || (offset < stage.other.offset))) begin
       next.other = '{
           valid: 1'b1,

@@ -103,8 +103,8 @@ class PlayoutRef:
                                                  self.map_limit, start or resync)
             if jump and state.enabled:
                 self.count(flow, "ts_jump")
-        below = state.started and serial_lt(seq, state.pointer)
-        if state.enabled and not state.started:
+        below = state.started and not start and serial_lt(seq, state.pointer)
+        if state.enabled and (not state.started or start):
             state.started, state.pointer = True, seq
         if not state.enabled or error or below:
             self.count(flow, "discarded")

@@ -108,6 +108,30 @@ async def test_discards(dut):
 
 
 @cocotb.test()
+async def test_restart_moves_p(dut):
+    """A START write to a started flow moves P forward without skips, also when it failed."""
+    env = PlayoutEnv(dut, seed=11)
+    await env.start()
+    await env.setup_flow(12, ring_base=600, ring_log=2, tick_ns=1000, delay=1500)
+    start = env.now
+    for k in range(4):
+        await env.wait_until(start + 1000 * k)
+        await env.packet(12, 100 + k, ts=20 + k, start=(k == 0))
+    await env.wait_until(start + 8000)
+    for k, seq in enumerate((110, 111, 112)):
+        await env.packet(12, seq, ts=5000 + k, start=(k == 0), resync=(k == 0))
+        await env.wait_until(start + 8000 + 1000 * (k + 1))
+    await env.wait_until(start + 14000)
+    await env.packet(12, 130, ts=5006, start=True, resync=True, error=True)
+    await env.wait_until(start + 15000)
+    await env.packet(12, 131, ts=5007)
+    await env.finish(settle_ns=6000)
+    assert [seq for _, seq, _, _ in env.releases] == [100, 101, 102, 103, 110, 111, 112, 131]
+    assert env.counts[(12, "skipped")] == 1
+    assert env.counts[(12, "discarded")] == 1
+
+
+@cocotb.test()
 async def test_flush_on_disable(dut):
     """Disable flushes the ring by word, with masks that leave a neighbour ring in the word alone."""
     env = PlayoutEnv(dut, seed=5)
