@@ -35,9 +35,9 @@ package sps_pkg;
   localparam int unsigned MAX_FRAME_BEATS = 33;
 
   // Leg buffer and descriptor queue, per leg
-  localparam int unsigned LEGBUF_BEATS    = 256;
-  localparam int unsigned LEGBUF_AW       = 8;
-  localparam int unsigned DESC_FIFO_DEPTH = 128;
+  localparam int unsigned LEGBUF_BEATS    = 512;
+  localparam int unsigned LEGBUF_AW       = 9;
+  localparam int unsigned DESC_FIFO_DEPTH = 256;
 
   // AXI4 master and AXI4-Lite slave
   localparam int unsigned AXI_ADDR_W      = 48;

@@ -26,8 +26,8 @@ CLOCK_NS = 2
 WATCHDOG_CYCLES = 2_000_000
 WATCHDOG_NS = WATCHDOG_CYCLES * CLOCK_NS
 BEAT_BYTES = 64
-LEGBUF_BEATS = 256
-DESC_FIFO_DEPTH = 128
+LEGBUF_BEATS = 512
+DESC_FIFO_DEPTH = 256
 MIN_DGRAM = 40
 MAX_DGRAM = 2048
 MIN_FRAME = 60
@@ -59,13 +59,13 @@ class Struct:
 
 
 RX_DESC = Struct(("leg", 1), ("dst_ip", 32), ("dst_port", 16), ("seq", 16), ("timestamp", 32),
-                 ("ssrc", 32), ("length", 12), ("buf_ptr", 8), ("arrival", 64))
+                 ("ssrc", 32), ("length", 12), ("buf_ptr", 9), ("arrival", 64))
 LK_EVENT = Struct(("kind", 2), ("hit", 1), ("flow", 9), ("cmd", 2), ("desc", RX_DESC.width))
 LK_ENTRY = Struct(("valid", 1), ("key", 49), ("flow", 9))
 LK_STAGE = Struct(("way", 2), ("index", 10), ("entry", LK_ENTRY.width))
 FLOW_CMD = Struct(("cmd", 2), ("flow", 9))
 LEG_COUNT = Struct(("leg", 1), ("counter", 4))
-DECISION = Struct(("kind", 2), ("cmd", 2), ("leg", 1), ("buf_ptr", 8), ("length", 12),
+DECISION = Struct(("kind", 2), ("cmd", 2), ("leg", 1), ("buf_ptr", 9), ("length", 12),
                   ("flow", 9), ("ext_seq", 32), ("slot", 14), ("timestamp", 32),
                   ("arrival", 64), ("start", 1), ("resync", 1))
 WRITTEN = Struct(("is_cmd", 1), ("cmd", 2), ("flow", 9), ("ext_seq", 32), ("slot", 14),

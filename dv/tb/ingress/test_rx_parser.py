@@ -369,7 +369,7 @@ async def test_leg_buffer_overflow(dut):
     tb = await make_tb(dut)
     tb.consume = False
     model = Model(bounded=True)
-    for number in range(10):
+    for number in range(LEGBUF_BEATS // (MAX_DGRAM // 64) + 2):
         frame = datagram_frame(MAX_DGRAM, seq=number)
         model.frame(frame)
         tb.send(frame, gap=2)
@@ -400,7 +400,7 @@ async def test_leg_buffer_overflow(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_desc_fifo_overflow(dut):
-    """129 frames with no descriptor taken: the last is a descriptor overflow."""
+    """Frames with no descriptor taken: those beyond the queue's depth overflow."""
     tb = await make_tb(dut)
     tb.consume = False
     model = Model(bounded=True)
