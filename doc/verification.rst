@@ -86,6 +86,8 @@ Decisions, late, too far, duplicate   9.3, 10.2 merge every_decision, window_bou
 Resync after a sender restart         9.4       test_merge_cases.restart_new_ssrc_with_skew, restart_same_ssrc_continues,
                                                 merge resync_new_ssrc, resync_same_ssrc_case1, stale_expiry_case2,
                                                 run_length_at_most_ring
+Restart of an empty flow at a resync  9.4, 17.2 test_review_cases.empty_flow_restarts_at_resync,
+                                                resync_stands_while_a_packet_is_held, dv/model/tests (merge and block)
 Per-leg loss and order                9.5       test_datapath.lossy_legs_merge, merge random_two_legs_seed1 to 3
 Window base and FREE                  9.6       merge free_without_advance_case6, discard_holds_base_t3,
                                                 test_review_cases.held_packet_ring_of_4 and _16
@@ -144,8 +146,13 @@ Each finding of the design review names the test or run that covers it in
 the last column of its row in the design review document. T2 is covered by
 test_review_cases.stored_after_overdue_release, which reaches both stated
 outcomes, and T3 by held_packet_ring_of_4 and held_packet_ring_of_16 and the
-merge case discard_holds_base_t3. U2 and U5 are stated in the
-specification and have no test.
+merge case discard_holds_base_t3. U2 is covered by
+test_review_cases.empty_flow_restarts_at_resync, in which the flow empties
+and the next resync restarts it, and by resync_stands_while_a_packet_is_held,
+in which a resync beyond the window stands while a packet is stored and a
+later one restarts the flow. The model's own tests hold the same two cases at
+the merge and at the block. U5 is stated in the specification and has no
+test.
 
 7 Proofs
 ========

@@ -194,12 +194,25 @@ class Merge:
         state.runs = [None, None]
         state.leg_high = [None, None]
         ext = wrap(state.high + k, 32)
-        ring = self.params[flow].ring_size
-        if wrap(ext - state.base, 32) >= ring:
-            return Decision(TOO_FAR, flow, leg, ext, resync=True)
+
+        # Beyond the window: an empty flow restarts at the packet, flagged
+        # START so that the playout moves P with B
+        restart = False
+        if wrap(ext - state.base, 32) >= self.params[flow].ring_size:
+            if self.holds_slot(flow):
+                return Decision(TOO_FAR, flow, leg, ext, resync=True)
+            restart = True
+            state.base = ext
+            state.high = ext
         decision = self._in_window(flow, state, leg, ext, arrival)
+        decision.start = restart
         decision.resync = True
         return decision
+
+    def holds_slot(self, flow):
+        """A slot is claimed from acceptance until its FREE. Claims and FREEs
+        take effect here at once, so none is ever on its way to the slots."""
+        return self.claimed_count[flow] != 0
 
     def _dropped(self, state, leg, decision, late):
         if late:

@@ -3,10 +3,11 @@
 # =============================================================================
 
 import random
+from dataclasses import replace
 
 from conftest import rtp_frame
 
-from sps_model import Block, FlowLeg, FlowParams, GlobalConfig, Rx
+from sps_model import Block, Flow, FlowLeg, FlowParams, GlobalConfig, Group, Rx
 from sps_model.fixed import tick_for_hz, to_rate
 from sps_model.shaper import conformance
 
@@ -105,3 +106,27 @@ def test_playout_releases_into_both_regulator_places():
     assert sent[0].release == sent[1].release == sent[0].entry
     assert [item.release for item in sent[2:]] == [item.entry for item in sent[:-2]]
     assert all(later.entry >= earlier.adt for earlier, later in zip(sent, sent[1:]))
+
+
+def test_empty_flow_restarts_at_resync():
+    # Review finding U2 at N = 4, K = 2: 10 to 12 lost on both legs and the
+    # write of 13 fails, so nothing of the window reaches the playout.
+    block = build()
+    block.set_params(FLOW, replace(flow_params(), ring_log=2))
+    block.write_error = lambda accepted: accepted.seq == 13
+    for seq in list(range(5, 10)) + [13] + list(range(14, 26)):
+        frame = rtp_frame(seq=seq, timestamp=seq * 90)
+        time = seq * 1_000_000
+        block.frame(0, frame, time)
+        if seq != 13:
+            block.frame(1, frame, time + 50_000)
+    block.run(40_000_000)
+
+    sent = [(item.ext, int.from_bytes(item.frame[44:46], "big")) for item in block.sent]
+    assert sent == [(seq, seq) for seq in range(5, 10)] + [(seq - 3, seq) for seq in range(18, 26)]
+    for leg in range(2):
+        assert block.counters.get(Group.FLOW_LEG, FlowLeg.TOO_FAR, leg, FLOW) == 4
+    assert block.counters.get(Group.FLOW, Flow.RESYNC, 0, FLOW) == 1
+    assert block.counters.get(Group.FLOW, Flow.DISCARDED, 0, FLOW) == 1
+    assert block.counters.get(Group.FLOW, Flow.SKIPPED, 0, FLOW) == 0
+    assert block.merge.flows[FLOW].base == 23 and block.merge.claimed_count[FLOW] == 0

@@ -294,14 +294,61 @@ def test_ring_of_one_resyncs_on_first_candidate():
     assert decision.resync and decision.kind == m.ACCEPT and decision.ext == 11
 
 
-def test_flow_stops_when_no_number_of_the_window_is_read():
-    # Section 17.2: B cannot move, and each resync lands beyond the window again.
+# =============================================================================
+# Restart of an empty flow at a resync
+# =============================================================================
+
+def window_never_played(merge):
+    """9 read, so B = 10. 10 to 12 lost, 13 accepted and its write failed."""
+    feed(merge, [(0, 9, 1)])
+    merge.free(FLOW, 9, merge.slot_of(FLOW, 9), True)
+    feed(merge, [(0, 13, 1)], now=10)
+    merge.free(FLOW, 13, merge.slot_of(FLOW, 13), False)
+    state = merge.flows[FLOW]
+    assert (state.base, state.high, merge.claimed_count[FLOW]) == (10, 13, 0)
+
+
+def test_empty_flow_restarts_at_resync():
     merge = setup(ring_log=2, resync_k=2)
-    feed(merge, [(0, seq, 1) for seq in range(10, 14)])
-    for slot, claim in enumerate(merge.claimed):
-        if claim is not None:
-            merge.free(FLOW, claim[1], slot, False)
-    decisions = feed(merge, [(0, seq, 1) for seq in range(14, 60)], now=100)
-    assert all(decision.kind == m.TOO_FAR for decision in decisions)
-    assert [decision.ext for decision in decisions if decision.resync] == [15] * 14
-    assert merge.flows[FLOW].base == 10
+    window_never_played(merge)
+    decisions = feed(merge, [(0, seq, 1) for seq in range(14, 20)], now=100)
+    assert [decision.kind for decision in decisions[:4]] == [m.TOO_FAR] * 4
+    assert [decision.resync for decision in decisions[:4]] == [False] * 4
+    restart = decisions[4]
+    assert restart.kind == m.ACCEPT and restart.start and restart.resync and restart.ext == 15
+    assert decisions[5].kind == m.ACCEPT and not decisions[5].start and decisions[5].ext == 16
+    state = merge.flows[FLOW]
+    assert (state.base, state.high, state.leg_high) == (15, 16, [16, None])
+
+    # The copy of the run's first packet is below the new base, the restart's a duplicate
+    copies = feed(merge, [(1, 17, 1), (1, 18, 1)], now=200)
+    assert [decision.kind for decision in copies] == [m.LATE, m.DUPLICATE]
+    assert merge.flows[FLOW].runs[1] is None
+
+
+def test_resync_beyond_window_stands_while_a_slot_is_held():
+    merge = setup(ring_log=2, resync_k=2)
+    feed(merge, [(0, 10, 1), (0, 13, 1)])
+    merge.free(FLOW, 13, merge.slot_of(FLOW, 13), False)
+    held = feed(merge, [(0, seq, 5) for seq in range(900, 905)], now=100)
+    assert [decision.kind for decision in held] == [m.CANDIDATE] + [m.TOO_FAR] * 4
+    assert [decision.ext for decision in held if decision.resync] == [15, 15]
+    assert not any(decision.start for decision in held)
+    state = merge.flows[FLOW]
+    assert (state.base, state.high, state.ssrc) == (10, 13, 5)
+
+    # 10 is read, the flow is empty, and the next resync restarts it
+    merge.free(FLOW, 10, merge.slot_of(FLOW, 10), True)
+    later = feed(merge, [(0, seq, 5) for seq in range(905, 909)], now=200)
+    assert [decision.kind for decision in later] == [m.TOO_FAR, m.TOO_FAR, m.ACCEPT, m.ACCEPT]
+    assert later[2].start and later[2].resync and later[2].ext == 15
+    assert later[3].ext == 16 and merge.flows[FLOW].base == 15
+
+
+def test_in_window_resync_of_an_empty_flow_is_no_restart():
+    merge = setup(ring_log=4, resync_k=2)
+    feed(merge, [(0, 10, 1)])
+    release_all(merge)
+    decision = feed(merge, [(0, 70, 2), (0, 71, 2)], now=10)[1]
+    assert decision.kind == m.ACCEPT and decision.resync and not decision.start
+    assert decision.ext == 12 and merge.flows[FLOW].base == 11

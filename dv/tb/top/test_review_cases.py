@@ -1,12 +1,13 @@
 # =============================================================================
-# test_review_cases.py : design review cases T2 and T3 end to end
+# test_review_cases.py : design review cases T2, T3 and U2 end to end
 # =============================================================================
 
 import cocotb
+from cocotbext.axi.constants import AxiResp
 
 from env import ns_to_cycles
 from scoreboard import check_all, run_schedule
-from sps_model.counters import Flow, FlowLeg, Group
+from sps_model.counters import Flow, FlowLeg, Global, Group
 from test_datapath import start
 from traffic import make_flow, spaced
 
@@ -23,10 +24,11 @@ def flow_port_seqs(env, scoreboard, flow):
     return [(rtp_seq(frame.data), frame) for frame in env.tx if scoreboard.flow_of(frame) == flow]
 
 
-def at(flow, seq, cycle, leg=0, origin=0):
+def at(flow, seq, cycle, leg=0, origin=0, ssrc=None):
     """A frame of seq whose timestamp follows its send cycle."""
     ns = (cycle - origin) * 25 // 12
-    return (cycle, leg, flow.frame(seq=seq, timestamp=ns * flow.clock_hz // 10**9), False)
+    return (cycle, leg, flow.frame(seq=seq, timestamp=ns * flow.clock_hz // 10**9, ssrc=ssrc),
+            False)
 
 
 # =============================================================================
@@ -213,3 +215,161 @@ async def stored_after_overdue_release(dut):
     assert {outcome for outcome, _ in outcomes.values()} == {"released", "discarded"}, \
         f"the offsets did not reach both sides of the race: {outcomes}"
     await check_all(env, scoreboard, registers, conformance=False)
+
+
+# =============================================================================
+# U2: restart of an empty flow at a resync
+# =============================================================================
+
+LEG_SKEW = 30
+RESTART_GUARD = ns_to_cycles(1_000)
+
+
+def both_legs(frame_item, skew=LEG_SKEW):
+    cycle, _, frame, error = frame_item
+    return [(cycle, 0, frame, error), (cycle + skew, 1, frame, error)]
+
+
+def fail_write_of(env, seq):
+    """SLVERR for the write of the datagram that carries RTP seq."""
+    def respond(address, index):
+        written = int.from_bytes(env.memory.read(address % env.memory.size + 30, 2), "big")
+        return AxiResp.SLVERR if written == seq else None
+    return respond
+
+
+def slot_bursts(bursts, scoreboard, flow, seq, after=0):
+    slot = (scoreboard.config.buf_base >> 11) + flow.params.ring_base + seq % flow.params.ring_size
+    return [burst for burst in bursts if burst.address >> 11 == slot and burst.cycle >= after]
+
+
+async def flow_counts(registers, flow):
+    counts = {}
+    for leg in range(2):
+        for index in (FlowLeg.ACCEPTED, FlowLeg.TOO_FAR, FlowLeg.LATE, FlowLeg.DUPLICATE):
+            counts[f"{index.name}[{leg}]"] = await registers.counter(Group.FLOW_LEG, index, leg,
+                                                                      flow.flow)
+    for index in (Flow.RESYNC, Flow.DISCARDED, Flow.SKIPPED):
+        counts[index.name] = await registers.counter(Group.FLOW, index, 0, flow.flow)
+    counts["WRITE_ERROR"] = await registers.counter(Group.GLOBAL, Global.WRITE_ERROR)
+    return counts
+
+
+async def finish_restart_case(dut, env, registers, scoreboard, flow, wanted_seqs, wanted, errors):
+    seqs = [seq for seq, _ in flow_port_seqs(env, scoreboard, flow.flow)]
+    if seqs != wanted_seqs:
+        errors.append(f"port {seqs}, expected {wanted_seqs}")
+    counts = await flow_counts(registers, flow)
+    wrong = {name: counts[name] for name, value in wanted.items() if counts[name] != value}
+    if wrong:
+        errors.append(f"counters {wrong}, expected {({name: wanted[name] for name in wrong})}")
+    dut._log.info("port %s, %s", seqs, counts)
+    try:
+        await check_all(env, scoreboard, registers)
+    except AssertionError as error:
+        errors.append(str(error))
+
+    # The scoreboard compares FC_RESYNC, FC_TS_JUMP and FC_FLUSHED, so the
+    # other flow counters are compared here
+    for index in Flow:
+        value = await registers.counter(Group.FLOW, index, 0, flow.flow)
+        expect = scoreboard.model.counters.get(Group.FLOW, index, 0, flow.flow)
+        if value != expect:
+            errors.append(f"{index.name} {value}, the model {expect}")
+    assert not errors, "; ".join(errors)
+
+
+@cocotb.test()
+async def empty_flow_restarts_at_resync(dut):
+    """Review finding U2 at N = 4, K = 2: the resync restarts the emptied flow.
+
+    5 to 9 are read, so B = 10. 10 to 12 are lost on both legs and 13 comes
+    on leg 0 alone, where its write is answered with SLVERR, so H = 13 and
+    nothing of the window reaches the playout. 14 to 16 are too far and no
+    candidates, 17 and 18 on leg 0 are the run whose resync maps 18 to 15,
+    beyond the window, and the flow restarts there.
+
+    The FREE of a read or discarded packet passes through the egress or
+    playout and the merge some cycles after its AXI response, and until then
+    the flow still holds a slot. Packets are therefore 4 us apart, and the
+    case checks that the last read and the failed write end at least 1 us
+    before 18 is sent, so that the flow is empty at the resync in the block
+    as in the model.
+    """
+    flow = make_flow(170, ring_log=2, ring_base=4096, delay=1_000, rate_x=0.01, rate_t=0.05,
+                     tau=2_000)
+    env, registers, scoreboard = await start(dut, [flow], resync_k=2)
+    env.faults.write_error = fail_write_of(env, 13)
+    interval = ns_to_cycles(4_000)
+    origin = env.cycle + 50
+    schedule = []
+    sent_at = {}
+    for seq in list(range(5, 10)) + [13] + list(range(14, 26)):
+        sent_at[seq] = origin + (seq - 5) * interval
+        item = at(flow, seq, sent_at[seq], origin=origin)
+        schedule += [item] if seq == 13 else both_legs(item)
+    await run_schedule(env, spaced(schedule))
+
+    # The flow was empty at the resync
+    errors = []
+    restart = sent_at[18]
+    failed = [burst for burst in slot_bursts(env.aw, scoreboard, flow, 13, sent_at[13])
+              if burst.resp == AxiResp.SLVERR]
+    if len(failed) != 1 or failed[0].done_cycle > restart - RESTART_GUARD:
+        errors.append(f"write of 13 not failed well before 18 was sent at {restart}: {failed}")
+    reads = [burst for burst in env.ar if burst.cycle < restart]
+    if len(reads) != 5 or reads[-1].done_cycle > restart - RESTART_GUARD:
+        errors.append(f"{len(reads)} reads before the resync, the last done at "
+                      f"{reads[-1].done_cycle if reads else None}, 18 sent at {restart}")
+
+    # 14 to 17 too far on both legs, 18 restarts the flow at ext 15
+    wanted = {"TOO_FAR[0]": 4, "TOO_FAR[1]": 4, "RESYNC": 1, "DISCARDED": 1, "SKIPPED": 0,
+              "WRITE_ERROR": 1, "ACCEPTED[0]": 14, "LATE[0]": 0, "LATE[1]": 0}
+    await finish_restart_case(dut, env, registers, scoreboard, flow,
+                              list(range(5, 10)) + list(range(18, 26)), wanted, errors)
+
+
+@cocotb.test()
+async def resync_stands_while_a_packet_is_held(dut):
+    """A resync beyond the window stands while 10 is held, a later one restarts.
+
+    N = 4, K = 2 and DELAY 8 us. 10 is the START and waits at the playout,
+    11 and 12 are lost, and the write of 13 fails, so B = 10 and H = 13. A
+    sender with a new SSRC starts at 1000, 4 us apart. Its resync at 1001
+    maps to 15, beyond the window, and stands with B and H unchanged while 10
+    is stored. 10 is read near 8.7 us. 1002 and 1003 map to 16 and 17 and are
+    too far, and the resync at 1004 finds the flow empty and restarts it.
+
+    The FREE of 10 reaches the merge some cycles after its read ends, so the
+    case checks that the read starts at least 1 us after 1001 was received
+    and ends at least 1 us before 1004 is sent.
+    """
+    flow = make_flow(171, ring_log=2, ring_base=4096, delay=8_000, rate_x=0.01, rate_t=0.05,
+                     tau=2_000)
+    env, registers, scoreboard = await start(dut, [flow], resync_k=2)
+    env.faults.write_error = fail_write_of(env, 13)
+    interval = ns_to_cycles(4_000)
+    origin = env.cycle + 50
+    schedule = both_legs(at(flow, 10, origin, origin=origin))
+    schedule.append(at(flow, 13, origin + ns_to_cycles(1_000), origin=origin))
+    sent_at = {}
+    for seq in range(1000, 1010):
+        sent_at[seq] = origin + ns_to_cycles(2_000) + (seq - 1000) * interval
+        schedule += both_legs(at(flow, seq, sent_at[seq], origin=origin, ssrc=0x7777))
+    await run_schedule(env, spaced(schedule), drain_ns=12_000)
+
+    # 10 was held at the first resync and read before the second
+    errors = []
+    reads = slot_bursts(env.ar, scoreboard, flow, 10, origin)
+    if not reads or reads[0].done_cycle is None:
+        errors.append("10 never read")
+    elif (reads[0].cycle < sent_at[1001] + RESTART_GUARD
+          or reads[0].done_cycle > sent_at[1004] - RESTART_GUARD):
+        errors.append(f"10 read from {reads[0].cycle} to {reads[0].done_cycle}, not between "
+                      f"1001 at {sent_at[1001]} and 1004 at {sent_at[1004]}")
+
+    # 1001 to 1003 too far on both legs, two resyncs, 1004 restarts the flow at ext 15
+    wanted = {"TOO_FAR[0]": 3, "TOO_FAR[1]": 3, "RESYNC": 2, "DISCARDED": 1, "SKIPPED": 0,
+              "WRITE_ERROR": 1, "ACCEPTED[0]": 8, "LATE[0]": 0, "LATE[1]": 0}
+    await finish_restart_case(dut, env, registers, scoreboard, flow,
+                              [10] + list(range(1004, 1010)), wanted, errors)
