@@ -3,6 +3,7 @@
 # =============================================================================
 
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -583,3 +584,48 @@ async def test_reset_in_traffic(dut):
     tb.lookup(key, 2)
     await tb.drain()
     assert tb.events[-1][1]["hit"] == 1 and tb.events[-1][1]["flow"] == 13
+
+
+# -----------------------------------------------------------------------------
+# Throughput
+# -----------------------------------------------------------------------------
+
+CLOCK_MHZ = 480
+RATE_DESCRIPTORS = 3000
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_lookup_rate(dut):
+    """Both legs offer a descriptor in every cycle: one is taken per cycle."""
+    tb = await make_tb(dut)
+    table = Table()
+    rng = seeded("rate")
+    keys = [sorted({lookup_key(leg, 0xEF400000 | number, rng.getrandbits(16))
+                    for number in range(48)}) for leg in range(2)]
+    await insert_all(tb, table, keys[0][:32] + keys[1][:32], rng)
+
+    # Hits and misses mixed, queued before the first cycle of the window
+    start = len(tb.accepted)
+    for number in range(RATE_DESCRIPTORS):
+        for leg in range(2):
+            tb.lookup(rng.choice(keys[leg]), number)
+    await tb.drain()
+    tb.check_order()
+    misses = check_against(table, tb, start)
+    assert tb.misses.count(0) == misses[0] and tb.misses.count(1) == misses[1]
+
+    # Window from the first acceptance to the last cycle with both legs full
+    cycles = [cycle for cycle, kind, _ in tb.accepted[start:] if kind == "packet"]
+    legs = [item["leg"] for _, kind, item in tb.accepted[start:] if kind == "packet"]
+    last_leg = legs[-1]
+    both_until = max(cycle for cycle, leg in zip(cycles, legs) if leg != last_leg)
+    window = [cycle for cycle in cycles if cycle <= both_until]
+    span = window[-1] - window[0] + 1
+    rate = len(window) / span * CLOCK_MHZ
+    gaps = sum(1 for a, b in zip(window, window[1:]) if b - a > 1)
+    summary = (f"lookup took {len(window)} descriptors in {span} cycles with both legs "
+               f"offering, {rate:.1f} M/s at {CLOCK_MHZ} MHz, {gaps} idle cycles, "
+               f"{sum(misses)} misses")
+    dut._log.info(summary)
+    Path("lookup_rate.txt").write_text(summary + "\n")
+    assert len(window) == span, summary

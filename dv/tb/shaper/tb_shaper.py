@@ -555,3 +555,41 @@ async def saturated_port(dut):
                 f"per frame")
     assert busy / span >= Fraction(99, 100)
     env.final_checks()
+
+
+# =============================================================================
+# Extraction rate
+# =============================================================================
+
+CLOCK_MHZ = 480
+EXTRACT_TARGET = 120         # M/s, one extraction in 4 cycles
+
+
+@cocotb.test()
+async def extraction_rate(dut):
+    """Many eligible flows and the egress always ready: extractions per cycle."""
+    env = ShaperEnv(dut, seed=26, port_rate=to_rate(Fraction(1, 1000)), overhead=0)
+    await env.start()
+    flows = list(range(3, 512, 8))
+    count = 60 if LONG_RUN else 30
+    shape = FlowShape(to_rate(Fraction(1, 1000)), to_rate(Fraction(1, 500)), 100000, 100)
+    for flow in flows:
+        env.configure(flow, shape)
+        env.enable(flow)
+        env.backlog(flow, 100, count)
+    await env.drain(400000)
+    assert len(env.departed) == count * len(flows)
+
+    # Every interval counts for the smallest, the middle half for the average
+    pops = sorted(packet.pop_cycle for packet in env.departed)
+    intervals = [b - a for a, b in zip(pops, pops[1:])]
+    middle = pops[len(pops) // 4:3 * len(pops) // 4]
+    average = (middle[-1] - middle[0]) / (len(middle) - 1)
+    rate = CLOCK_MHZ / average
+    summary = (f"{len(pops)} extractions of {len(flows)} backlogged flows: smallest interval "
+               f"{min(intervals)} cycles, average {average:.3f} cycles over the middle half, "
+               f"{rate:.1f} M/s at {CLOCK_MHZ} MHz")
+    report(dut, summary)
+    Path("extraction_rate.txt").write_text(summary + "\n")
+    assert rate >= EXTRACT_TARGET, summary
+    env.final_checks()
