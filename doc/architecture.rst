@@ -131,9 +131,12 @@ the frame arrives, each datagram from the start of a beat, and checks at the
 first beat that the whole datagram fits. A frame that is dropped rewinds the
 write pointer, so nothing is freed later for it. The descriptor is pushed
 into the leg's descriptor queue at the last beat, once the MAC error flag is
-known. The leg buffer holds 256 beats and the descriptor queue 128 entries,
+known. The leg buffer holds 512 beats and the descriptor queue 256 entries,
 one leg buffer of 128-byte frames, which covers a DRAM write stall of about
-1.5 µs at line rate.
+3 µs at line rate. With half of each, a 1.5 µs stall at line rate dropped
+one or two frames per leg in the performance test, because the frames
+already in the pipeline when the stall begins also hold space, so both were
+doubled.
 
 4.2 Lookup
 ----------
@@ -282,6 +285,15 @@ shaper. The playout passes a sequence number only by releasing it or by
 skipping it for a later present packet, and the egress FREE of that packet
 moves B past the skipped number.
 
+The one exception is the restart of a flow that holds no slot. When a
+resync maps its packet beyond the window of such a flow, the merge moves B
+to the packet and writes it flagged START, and the playout moves P to it
+when the write completes. Nothing of the flow is on its way, so nothing
+below the new B is lost. The merge tells a held flow by the slot manager's
+claimed flag, registered a cycle ahead, together with a compare against
+the claims and FREEs of the flow still in the stages between the rules and
+the slot manager.
+
 7 Memories
 ==========
 
@@ -291,8 +303,8 @@ The memories sit behind the RAM wrappers in ``rtl/common``, and arrays above
 =========================================== ================================= ==============
 Memory                                      Size                              Ports
 =========================================== ================================= ==============
-Leg buffers                                 2 × 256 × 512 bits                1R1W
-Descriptor queues                           2 × 128 × 213 bits                1R1W
+Leg buffers                                 2 × 512 × 512 bits                1R1W
+Descriptor queues                           2 × 256 × 214 bits                1R1W
 Lookup ways                                 4 × 1,024 × 59 bits               1RW
 Decision queue                              32 × decision_t                   1R1W
 Merge flow state                            512 × about 560 bits              1R1W

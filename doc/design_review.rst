@@ -11,8 +11,10 @@ architecture, and findings S1 to S6 from the review of the fixed one. Finding
 T1 was measured by the line-rate test and changed the architecture again, and
 findings T2 to T5 come from the review of that change. T3 was later fixed
 by advancing B only on egress FREEs, and findings U1 to U5 come from the
-review of that change. The fixes are specified in the interface
-specification.
+review of that change. U2 was later fixed by restarting an empty flow at a
+resync, and findings V1 to V8 come from the review of that change. Finding
+W1 was measured by the performance test. The fixes are specified in the
+interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -244,9 +246,15 @@ specification.
        resync maps its packet to H + K, outside the window. The flow sends
        nothing until it is disabled and enabled.
      - Medium
-     - No fix. Moving B at a resync leaves P behind, and the playout would
-       number the packet wrongly. Stated as a limitation with its recovery.
-     - Specification only, no test yet
+     - A resync whose packet lands beyond the window restarts a flow that
+       holds no claimed slot: B = H = ext, and the packet is written
+       flagged START, so the playout moves P to it. A flow that holds no
+       slot has nothing on its way, so B = P and nothing below the new B is
+       due. A flow that still holds a slot keeps the resync standing.
+     - Merge testbench: restart_empty_flow_u2, restart_after_held_slot,
+       restart_back_to_back, restart_by_late_run. Playout testbench:
+       test_restart_moves_p. Top level: empty_flow_restarts_at_resync,
+       resync_stands_while_a_packet_is_held. Both protocol models
    * - U3
      - N = 4. 11 is accepted on the lagging leg and its write is delayed,
        11 is skipped and 10 and 12 are read, so B = 13. 15 is inside the
@@ -269,3 +277,83 @@ specification.
      - Nothing is sent twice. The datasheet states that FC_DISCARDED can
        count one number twice.
      - Specification only
+   * - V1
+     - N = 4, K = 2, the U2 case with the failed write of 13 answered 200,
+       350 or 500 ns later. The slot of 13 returns only when the write
+       response reaches the merge, so the flow restarts at 18, 21 or 24 and
+       FC_RESYNC and FLC_TOO_FAR depend on the memory latency, which the
+       datasheet did not say.
+     - Medium
+     - The datasheet states that the restart comes at the first such resync
+       after the last FREE is applied, and that which packet that is
+       depends on the memory latency (Section 16). A claim or FREE still in
+       the merge pipeline counts as a held slot.
+     - Merge testbench: restart_held_by_free_in_flight,
+       restart_held_by_claim_in_flight. The top-level tests space their
+       packets so the outcome does not depend on latency. Not run at several
+       memory latencies.
+   * - V2
+     - The U2 case drops 14, 15 and 16 as too far before the candidates,
+       three packets, where the limitation said at most N − K = 2.
+     - Low
+     - The limitation gives H − B, from N − K to N − 1, for a stream that
+       keeps its SSRC.
+     - Merge testbench: restart_empty_flow_u2. Top level:
+       empty_flow_restarts_at_resync
+   * - V3
+     - Section 9.6 said that only FREEs move B after START and that P moves
+       only by release or skip, and the restart breaks both. P jumps from 10
+       to 15 without FC_SKIPPED.
+     - Low
+     - Sections 9.6 and 11.2 name the restart, state that B runs ahead of P
+       until the START write is stored, and that a START write counts no
+       skip.
+     - Playout testbench: test_restart_moves_p. Model test of the U2 case
+   * - V4
+     - The START write of a restart fails. It sets P but is not mapped, so
+       the next packet is mapped against the old stream's anchor and
+       normally counts FC_TS_JUMP.
+     - Low
+     - Stated as a limitation. A failed RESYNC write behaved the same way
+       before the change.
+     - Specification only
+   * - V5
+     - The datasheet did not say whether row 8 applies to the restart packet.
+       Without the update of Tw, a lagging leg's old packet could pass the
+       LEG_HOLDOFF test just after a restart and resync back.
+     - Low
+     - The restart packet is decided at row 8 against the new B (Tw, the
+       run of its leg) and checked against HL.
+     - The RTL, the model and the merge reference apply row 8. No test of
+       the LEG_HOLDOFF sequence
+   * - V6
+     - The restart drops the lagging leg's copies of the K − 1 run packets
+       before it as late, which finding 2 keeps for a normal resync.
+     - Low
+     - No fix. Keeping them needs a second pointer value carried to the
+       playout with the START write. Stated as a limitation.
+     - Specification only
+   * - V7
+     - A resync that stands while a packet is held can be followed by the
+       new stream coming into the window once B moves, with the numbers
+       between skipped, which the limitation did not name.
+     - Low
+     - The limitation names both outcomes.
+     - Specification only
+   * - V8
+     - N = 4, K = 2, the legs carry alternate numbers and 10 to 13 fail.
+       No leg carries two consecutive numbers, so no resync happens and the
+       flow sends nothing.
+     - Low
+     - Stated as a limitation. The flow resumes once one leg carries K
+       consecutive numbers, so it is not a hang of the block, and
+       RESYNC_K = 1 avoids it.
+     - Specification only
+   * - W1
+     - A 1.5 µs awready stall at 128-byte line rate on both legs dropped one
+       or two frames per leg. The 256-beat leg buffer holds 1.52 µs of
+       frames, and the frames already in the pipeline when the stall begins
+       hold part of it.
+     - Medium
+     - The leg buffer holds 512 beats and the descriptor queue 256 entries.
+     - Top level: awready_stall_copies, awready_stall_new_packets

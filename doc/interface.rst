@@ -587,11 +587,11 @@ an 802.1Q tag whose EtherType after the tag is 0x8100 again fails row 2.
 -----------------------------------
 
 Each leg stores the datagrams of its frames, without the L2 header and without
-padding, in a leg buffer of 256 beats of 64 bytes, each datagram from the
+padding, in a leg buffer of 512 beats of 64 bytes, each datagram from the
 start of a beat. A datagram occupies ⌈TL/64⌉ beats from its first beat until
 the buffer writer has copied it to the packet memory or dropped it. For each
 good frame a descriptor, holding the leg, the key, seq, ts, ssrc, TL and the
-arrival time, enters the leg's descriptor queue of 128 entries at the frame's
+arrival time, enters the leg's descriptor queue of 256 entries at the frame's
 last beat.
 
 8 Flow lookup
@@ -782,12 +782,34 @@ A resync performs the steps below, in which H is the value before the resync:
 4. FC_RESYNC is counted.
 
 The packet is then decided again at rows 7 and 8 with its new ext. It is
-normally in window and goes to the slot manager flagged RESYNC. If ext − B ≥
-N, it is dropped and counted in FLC_TOO_FAR, and the resync stands (Section
-17.2 gives the case in which this repeats). The K − 1
+normally in window and goes to the slot manager flagged RESYNC. The K − 1
 packets before it in the run map to H + 1 to H + K − 1, so copies of them that
 arrive later on the other leg fall into the window. Packets of the old stream
 already written play out first.
+
+If ext − B ≥ N, the outcome depends on whether the flow holds a claimed slot
+(Section 10.1). A claim or a FREE of the flow that the merge has decided and
+the slot manager has not yet applied counts as a claimed slot:
+
+- When the flow holds no claimed slot, it restarts at the packet. B = ext,
+  and the packet is decided at row 8 against the new B (H = ext, Tw[leg] =
+  arrival, the run of its leg emptied) and checked against HL as Section 9.5
+  gives. It goes to the slot manager flagged START and RESYNC, so that the
+  playout sets P = ext (Section 11.2) and anchors its time map at the
+  packet. Copies of the K − 1 packets before it in the run are then below B
+  and dropped as late.
+- Otherwise the packet is dropped and counted in FLC_TOO_FAR, and the resync
+  stands with H and B unchanged.
+
+A flow that holds no claimed slot has no packet on its way to the memory,
+stored at the playout, waiting in the shaper or being read, and every packet
+that P passed has been read, so B = P and nothing below the new B is still
+due. A flow that still holds a slot moves B or frees the slot when that
+packet is read or discarded. A slot is held until the FREE of its packet
+reaches the merge, after the packet's read or, for a failed write, after the
+write response, so the packet at which a flow restarts depends on the memory
+latency (Section 16). Until then a standing resync repeats with every K
+candidates of the new stream.
 
 9.5 Per-leg loss and out of order
 ---------------------------------
@@ -805,15 +827,17 @@ resync included) is checked against HL of its leg:
 
 A FREE event returns one slot, or under a mask up to 64 slots of one 64-slot
 word, to the flow. It carries an advance flag. A FREE with advance set makes
-B = max(B, ext + 1), a serial maximum, and no other event changes B after
-START. Only the egress sets the advance flag, on the FREE of each packet it
+B = max(B, ext + 1), a serial maximum. Apart from START, only the restart of
+an empty flow (Section 9.4) also changes B. Only the egress sets the advance flag, on the FREE of each packet it
 has read, a packet with a read error included. The FREEs of the playout
 (discards and flushes) and of the shaper (discards on disable) carry advance
 clear.
 
-A discard below the play pointer P needs no advance. P passes a number only
-by releasing it or by skipping it for a later packet that it releases, and
-the egress FREE of that later packet moves B past the number. B therefore
+A discard below the play pointer P needs no advance. After START, P passes a
+number only by releasing it, by skipping it for a later packet that it
+releases, or at the START write of a restart, and the egress FREE of that
+later packet moves B past the number. At a restart B runs ahead of P until
+the START write is stored, and nothing of the flow lies between them. B therefore
 never passes a packet that is still due, including a released packet that
 waits in the shaper. The merge takes a FREE in every cycle in which it takes
 no packet or command.
@@ -907,7 +931,8 @@ Otherwise                   Stored with the slot present and its         none
 
 P is the play pointer, the lowest extended sequence number that the playout
 may still release. FC_FLUSHED counts each flushed slot. A START write sets P
-even when it carries the error flag.
+even when it carries the error flag, and the numbers it passes over are not
+counted in FC_SKIPPED.
 
 FC_DISCARDED counts written packets, not sequence numbers. A discard below P
 returns its slot with advance clear, so while B is still below the number, a
@@ -1239,6 +1264,11 @@ or resource, or states that their order is free.
        bits.
    * - A FREE and a packet on the same slot word in consecutive cycles
      - Each sees the other's update.
+   * - The last FREE of a flow and the resync of Section 9.4 whose packet
+       lands beyond the window
+     - The flow restarts at the first such resync decided after the last
+       FREE is applied. Which packet of the new stream that is depends on the
+       memory latency and is free.
    * - A packet or command and a FREE in the same cycle at the merge
      - The packet or command is taken first, the FREE in a later cycle.
    * - FREEs from the egress, playout and shaper in the same cycle
@@ -1343,12 +1373,24 @@ properties below:
   the later packet is read. The protocol model of the slot lifecycle (make
   model) reaches this case.
 - When none of the numbers B to B + N − 1 reaches the playout, because each
-  was lost on both legs or its write failed, and H ≥ B + N − K, the flow
-  stops. Without a present packet P and B cannot move, every later packet is
-  too far, and each resync maps its packet to H + K, again beyond the window.
-  The flow transmits nothing until software disables and enables it (Section
-  14). This needs N consecutive numbers of which none is written, with a
-  write error on one of the highest K of them.
+  was lost on both legs or its write failed, and H ≥ B + N − K, P and B
+  cannot move and every later packet is too far. The flow is then empty, and
+  the next resync restarts it at its packet (Section 9.4). A stream that
+  keeps its SSRC loses H − B packets (N − K to N − 1) as too far before the
+  K candidates of that resync, and the K − 1 packets before the restart are
+  not sent, even when a copy of one arrives later on the other leg.
+- A resync whose packet lands beyond the window while the flow still holds a
+  slot stands without moving B. The new stream is dropped as too far until B
+  comes within N of it, and the numbers between are then skipped by the
+  playout, or until the flow is empty and a further resync restarts it.
+- A resync needs K consecutive numbers on one leg. A stream whose legs each
+  carry fewer than K consecutive numbers (a sender that alternates between
+  the networks, with RESYNC_K of 2 or more) does not resync, and after a
+  stall as above transmits nothing until one leg carries K consecutive
+  numbers.
+- A START or RESYNC write that carries the error flag is not mapped (Section
+  11.1), so the next packet is mapped against the anchor of the old stream
+  and normally counts FC_TS_JUMP.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
