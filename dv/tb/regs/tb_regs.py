@@ -425,7 +425,13 @@ class Bench:
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
+
+            # Count valids fall with the reset, which their units share.
+            # Held high up to the release edge, they fail
+            # a_bank_no_event_in_init on a simulator whose disable iff sees
+            # the release that the test writes at that edge.
             if not int(dut.rst_ni.value):
+                self.drive_events({})
                 continue
             if self.cmd_ready_rate >= 1.0:
                 self.cmd_ready = 1
