@@ -162,23 +162,39 @@ equiv-unit/%:
 	  status=$$?; grep -h "Verdict" eqcheck.txt | sed 's/^.*Verdict/$* verdict/' | cut -c1-120; exit $$status
 
 # The netlist of the whole design runs on Poppy with the platform's cell
-# models, from unknown state: control outputs in and after reset, then a
-# read of every register against its reset value in the model. cocotb on
-# this netlist ran at about ten cycles a minute, too slow for the register
-# tests, which wait for the initialization pass.
+# models, from unknown state. Every control output must be known in reset
+# and in every cycle after it, and every register must read its reset value
+# from the model. After the initialization pass one flow is configured and
+# its keys committed through the control port, and GATE_FRAMES frames are
+# sent on leg 0 with a tagged copy of each on leg 1, one of them on leg 1
+# alone, through a packet memory in the testbench. Each frame must leave
+# once, in sequence order, rewritten with the flow's headers and with valid
+# IPv4 and UDP checksums, and the counters of the legs and the flow must
+# match. gate-rtl runs the same testbench on the RTL. cocotb on this netlist
+# ran at about ten cycles a minute, so the testbench is SystemVerilog.
 GATE_DIR     ?= $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GATE_FRAMES  ?= 80
+GATE_PKGS     = rtl/pkg/sps_pkg.sv rtl/pkg/sps_reg_pkg.sv
 GATE_MODELS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
                 $(PLATFORM_DIR)/verilog/stdcell/empty.v $(wildcard syn/macros/fake*.v)
 
-.PHONY: gate
+# $(1) the run folder, $(2) the design's sources and options
+define GATE_RUN
+mkdir -p $(1)
+$(PYTHON) syn/gate_registers.py $(1)/registers.hex
+cd $(1) && $(POPPY_SIM) $(2) $(abspath syn/sps_gate_tb.sv) --top sps_gate_tb \
+  +registers=registers.hex +frames=$(GATE_FRAMES) > gate.log 2>&1; \
+  status=$$?; tail -4 gate.log; exit $$status
+endef
+
+.PHONY: gate gate-rtl
 gate:
 	test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
-	mkdir -p $(GATE_DIR)
-	$(PYTHON) syn/gate_registers.py $(GATE_DIR)/registers.hex
-	cd $(GATE_DIR) && $(POPPY_SIM) $(abspath syn/sps_gate_tb.sv $(GATE_NETLIST) $(GATE_MODELS)) \
-	  --top sps_gate_tb -nospecify +registers=registers.hex > gate.log 2>&1; \
-	  status=$$?; tail -1 gate.log; exit $$status
+	$(call GATE_RUN,$(GATE_DIR),$(abspath $(GATE_PKGS) $(GATE_NETLIST) $(GATE_MODELS)) -nospecify)
+
+gate-rtl:
+	$(call GATE_RUN,$(GATE_DIR)/rtl,-F $(abspath $(RTL_F)))
 
 define SIGNOFF_RECIPE
 status=0; \
