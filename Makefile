@@ -8,6 +8,7 @@ BUILD  := build
 PYTHON ?= python3
 
 include tools/tools.mk
+include tools/sim2_units.mk
 
 .DEFAULT_GOAL := all
 
