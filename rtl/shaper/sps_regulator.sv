@@ -5,7 +5,9 @@
 module sps_regulator
   import sps_pkg::*;
   import sps_shaper_pkg::*;
-(
+#(
+  parameter int unsigned FLOWS = NUM_FLOWS
+) (
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic [TIME_W-1:0] now_i,
@@ -46,18 +48,148 @@ module sps_regulator
   output logic  [   FLOW_W-1:0] disable_done_flow_o
 );
 
+  `include "sps_assert.svh"
+
+  // ===========================================================================
+  // Sizes and stage records
+  // ===========================================================================
+
+  // The event queue holds the releases, an enable and a disable of every flow
+  localparam int unsigned ID_W        = $clog2(FLOWS);
+  localparam int unsigned EVENT_DEPTH = (REG_PLACES + 2) * FLOWS;
+  localparam int unsigned FREE_DEPTH  = FLOWS;
+
   // The place index and the held counts are one and two bits wide
   if (REG_PLACES != 2) begin : g_places
     $error("sps_regulator is built for two regulator places");
   end
 
-  `include "sps_assert.svh"
+  if (FLOWS > NUM_FLOWS) begin : g_flows
+    $error("sps_regulator FLOWS must not exceed NUM_FLOWS");
+  end
 
-  stage1_t                       m1_q;
-  stage2_t                       m2_q;
-  stage3_t                       m3_q;
-  stage4_t                       m4_q;
-  stage5_t                       m5_q;
+  typedef struct packed {
+    event_e          kind;
+    logic [ID_W-1:0] flow;
+  } queued_t;
+
+  // The keep and reset fields hold both outcomes of max{ADT, TDT} until the
+  // choice (sel) can be applied without lengthening a compare.
+  typedef struct packed {
+    logic              valid;
+    event_e            kind;
+    logic [ID_W-1:0]   flow;
+    logic [TIME_W-1:0] adt;
+  } stage1_t;
+
+  typedef struct packed {
+    logic                     valid;
+    event_e                   kind;
+    logic [ID_W-1:0]          flow;
+    logic [TIME_W-1:0]        adt;
+    gcra_t                    gcra;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
+    logic [PROD_W-1:0]        period;
+    logic [PEAK_W-1:0]        peak;
+  } stage2_t;
+
+  typedef struct packed {
+    logic                     valid;
+    event_e                   kind;
+    logic [ID_W-1:0]          flow;
+    logic                     sel;
+    logic [FIXED_W-1:0]       tdt_keep;
+    logic [FIXED_W-1:0]       tdt_reset;
+    stime_t                   floor_keep;
+    stime_t                   floor_reset;
+    stime_t                   b;
+    logic [TIME_W-1:0]        ceil_tdt;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
+  } stage3_t;
+
+  typedef struct packed {
+    logic                     valid;
+    event_e                   kind;
+    logic [ID_W-1:0]          flow;
+    logic                     sel;
+    stime_t                   a_keep;
+    stime_t                   a_reset;
+    stime_t                   b;
+    logic [TIME_W-1:0]        due_keep;
+    logic [TIME_W-1:0]        due_reset;
+    logic [FIXED_W-1:0]       tdt_new;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
+  } stage4_t;
+
+  typedef struct packed {
+    logic                     valid;
+    event_e                   kind;
+    logic [ID_W-1:0]          flow;
+    logic                     sel;
+    logic                     ge_keep;
+    logic                     ge_reset;
+    logic                     ge_b;
+    logic [REG_PLACES-1:0]    ge_release;
+    logic                     keep_over_b;
+    logic                     reset_over_b;
+    logic                     late_keep;
+    logic                     late_reset;
+    logic                     near_keep;
+    logic                     near_reset;
+    logic                     near_b;
+    logic [REG_PLACES-1:0]    near_release;
+    logic [TIME_W-1:0]        g_next;
+    logic [TIME_W-1:0]        tdt_ceil;
+    logic [IDD_W-1:0]         idd_keep;
+    logic [IDD_W-1:0]         idd_reset;
+    logic [DUE_W-1:0]         due_keep;
+    logic [DUE_W-1:0]         due_reset;
+    logic [DUE_W-1:0]         due_delta;
+    logic [TIME_W-1:0]        entry_time;
+    logic [FIXED_W-1:0]       tdt_new;
+    logic [TIME_W-1:0]        earliest;
+    buffer_t [REG_PLACES-1:0] places;
+    sched_param_t             param;
+  } stage5_t;
+
+  // Packets of a flow discarded together, the older one first
+  typedef struct packed {
+    logic [ID_W-1:0]            flow;
+    logic                       both;
+    slot_ref_t [REG_PLACES-1:0] packets;
+  } discard_t;
+
+  // ===========================================================================
+  // Flow indices
+  // ===========================================================================
+
+  // A unit with fewer flows than the block reads the low bits of each index.
+  // The initialization sweep still covers every flow of the block, so it
+  // writes the low addresses more than once and its index is not checked.
+  logic [ID_W-1:0] init_addr;
+  logic [ID_W-1:0] arrive_flow;
+  logic [ID_W-1:0] buffer_flow;
+  logic [ID_W-1:0] param_flow;
+  logic [ID_W-1:0] depart_flow;
+  queued_t         queue_event;
+
+  assign init_addr   = init_addr_i[ID_W-1:0];
+  assign arrive_flow = arrive_flow_i[ID_W-1:0];
+  assign buffer_flow = buffer_flow_i[ID_W-1:0];
+  assign param_flow  = param_flow_i[ID_W-1:0];
+  assign depart_flow = depart_flow_i[ID_W-1:0];
+  assign queue_event = '{kind: event_i.kind, flow: event_i.flow[ID_W-1:0]};
+
+  stage1_t m1_q;
+  stage2_t m2_q;
+  stage3_t m3_q;
+  stage4_t m4_q;
+  stage5_t m5_q;
 
   // ===========================================================================
   // Flow memories
@@ -65,7 +197,7 @@ module sps_regulator
 
   logic                          issue_valid;
   event_e                        issue_kind;
-  logic         [    FLOW_W-1:0] issue_flow;
+  logic         [      ID_W-1:0] issue_flow;
   gcra_t                         gcra_rd;
   buffer_t      [REG_PLACES-1:0] buffer_rd;
   sched_param_t                  param_rd;
@@ -75,22 +207,22 @@ module sps_regulator
   // Released packets are written to the places of a flow in turn and leave
   // them in the same order. Every event reads both places, and the decision
   // picks the older packet by the read place of its own cycle.
-  logic         [ NUM_FLOWS-1:0] write_place_q;
+  logic         [     FLOWS-1:0] write_place_q;
   logic                          write_place;
 
-  assign write_place = write_place_q[buffer_flow_i];
+  assign write_place = write_place_q[buffer_flow];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_place_q <= '0;
     end else if (buffer_valid_i) begin
-      write_place_q[buffer_flow_i] <= !write_place;
+      write_place_q[buffer_flow] <= !write_place;
     end
   end
 
   for (genvar place = 0; place < REG_PLACES; place++) begin : g_place
     sps_ram_1r1w #(
-      .DEPTH(NUM_FLOWS),
+      .DEPTH(FLOWS),
       .WIDTH($bits(buffer_t))
     ) u_buffer_ram (
       .clk_i    (clk_i),
@@ -98,13 +230,13 @@ module sps_regulator
       .rd_addr_i(issue_flow),
       .rd_data_o(buffer_rd[place]),
       .wr_en_i  (init_busy_i || (buffer_valid_i && (write_place == 1'(place)))),
-      .wr_addr_i(init_busy_i ? init_addr_i : buffer_flow_i),
+      .wr_addr_i(init_busy_i ? init_addr : buffer_flow),
       .wr_data_i(init_busy_i ? '0 : buffer_i)
     );
   end
 
   sps_ram_1r1w #(
-    .DEPTH(NUM_FLOWS),
+    .DEPTH(FLOWS),
     .WIDTH($bits(sched_param_t))
   ) u_param_ram (
     .clk_i    (clk_i),
@@ -112,12 +244,12 @@ module sps_regulator
     .rd_addr_i(issue_flow),
     .rd_data_o(param_rd),
     .wr_en_i  (init_busy_i || param_valid_i),
-    .wr_addr_i(init_busy_i ? init_addr_i : param_flow_i),
+    .wr_addr_i(init_busy_i ? init_addr : param_flow),
     .wr_data_i(init_busy_i ? '0 : param_i)
   );
 
   sps_ram_1r1w #(
-    .DEPTH(NUM_FLOWS),
+    .DEPTH(FLOWS),
     .WIDTH($bits(gcra_t))
   ) u_gcra_ram (
     .clk_i    (clk_i),
@@ -125,7 +257,7 @@ module sps_regulator
     .rd_addr_i(issue_flow),
     .rd_data_o(gcra_rd),
     .wr_en_i  (init_busy_i || gcra_wr_en),
-    .wr_addr_i(init_busy_i ? init_addr_i : m5_q.flow),
+    .wr_addr_i(init_busy_i ? init_addr : m5_q.flow),
     .wr_data_i(init_busy_i ? '0 : gcra_wr_data)
   );
 
@@ -139,7 +271,7 @@ module sps_regulator
   // and G are forwarded to it in M1 to M4, and a GCRA write in the cycle of
   // its read is bypassed in M1.
   logic                                    queue_valid;
-  flow_event_t                             queue_head;
+  queued_t                                 queue_head;
   logic                                    queue_ready;
   logic                                    queue_push_ready;
   logic        [$clog2(EVENT_DEPTH+1)-1:0] queue_count;
@@ -149,12 +281,12 @@ module sps_regulator
 
   sps_ram_fifo #(
     .DEPTH(EVENT_DEPTH),
-    .WIDTH($bits(flow_event_t))
+    .WIDTH($bits(queued_t))
   ) u_event_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(event_valid_i),
-    .push_data_i (event_i),
+    .push_data_i (queue_event),
     .push_ready_o(queue_push_ready),
     .pop_valid_o (queue_valid),
     .pop_data_o  (queue_head),
@@ -164,9 +296,9 @@ module sps_regulator
 
   // Near timer and regulator timer, defined below
   logic              near_valid_q;
-  logic [FLOW_W-1:0] near_flow_q;
+  logic [  ID_W-1:0] near_flow_q;
   logic              timer_min_valid;
-  logic [FLOW_W-1:0] timer_min_id;
+  logic [  ID_W-1:0] timer_min_id;
 
   assign queue_pop = queue_valid && !depart_issue_i && !near_issue && !timer_pop;
   assign queue_ready = queue_pop;
@@ -174,10 +306,10 @@ module sps_regulator
   always_comb begin
     issue_valid = 1'b1;
     issue_kind  = EV_DEPART;
-    issue_flow  = depart_flow_i;
+    issue_flow  = depart_flow;
     if (depart_issue_i) begin
       issue_kind = EV_DEPART;
-      issue_flow = depart_flow_i;
+      issue_flow = depart_flow;
     end else if (near_issue) begin
       issue_kind = EV_TIMER;
       issue_flow = near_flow_q;
@@ -290,7 +422,7 @@ module sps_regulator
   logic              behind_m2;
   logic              behind_m3;
   logic              gcra_last_valid_q;
-  logic [FLOW_W-1:0] gcra_last_flow_q;
+  logic [  ID_W-1:0] gcra_last_flow_q;
   gcra_t             gcra_last_q;
   logic              gcra_bypass;
 
@@ -423,11 +555,11 @@ module sps_regulator
   // Decision
   // ===========================================================================
 
-  logic      [NUM_FLOWS-1:0]      in_sched_q;
-  logic      [NUM_FLOWS-1:0][1:0] held_q;
-  logic      [NUM_FLOWS-1:0]      read_place_q;
-  logic      [NUM_FLOWS-1:0]      first_q;
-  logic      [NUM_FLOWS-1:0][1:0] arrived_q;
+  logic      [    FLOWS-1:0]      in_sched_q;
+  logic      [    FLOWS-1:0][1:0] held_q;
+  logic      [    FLOWS-1:0]      read_place_q;
+  logic      [    FLOWS-1:0]      first_q;
+  logic      [    FLOWS-1:0][1:0] arrived_q;
 
   logic                           m5_depart;
   logic                           m5_release;
@@ -557,7 +689,7 @@ module sps_regulator
   // Releases on their way from the input to the decision
   logic arrive_done;
 
-  assign arrive_done = m5_release && !(arrive_valid_i && (arrive_flow_i == m5_q.flow));
+  assign arrive_done = m5_release && !(arrive_valid_i && (arrive_flow == m5_q.flow));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,14 +698,15 @@ module sps_regulator
       if (arrive_done) begin
         arrived_q[m5_q.flow] <= arrived_q[m5_q.flow] - 1'b1;
       end
-      if (arrive_valid_i && !(m5_release && (arrive_flow_i == m5_q.flow))) begin
-        arrived_q[arrive_flow_i] <= arrived_q[arrive_flow_i] + 1'b1;
+      if (arrive_valid_i && !(m5_release && (arrive_flow == m5_q.flow))) begin
+        arrived_q[arrive_flow] <= arrived_q[arrive_flow] + 1'b1;
       end
     end
   end
 
   always_comb begin
-    for (int unsigned f = 0; f < NUM_FLOWS; f++) begin
+    holding_o = '0;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
       holding_o[f] = (arrived_q[f] != '0) || (held_q[f] != '0) || in_sched_q[f];
     end
   end
@@ -593,7 +726,7 @@ module sps_regulator
     end else begin
       entry_valid_o <= enter;
       entry_o <= '{
-          flow : m5_q.flow,
+          flow : FLOW_W'(m5_q.flow),
           class_two: m5_q.param.class_two,
           key: {due, ~idd},
           packet: '{
@@ -606,9 +739,9 @@ module sps_regulator
           }
       };
       credit_valid_o <= enter;
-      credit_flow_o <= m5_q.flow;
+      credit_flow_o <= FLOW_W'(m5_q.flow);
       disable_done_valid_o <= m5_disable;
-      disable_done_flow_o <= m5_q.flow;
+      disable_done_flow_o <= FLOW_W'(m5_q.flow);
     end
   end
 
@@ -654,7 +787,7 @@ module sps_regulator
   end
 
   assign free_o = '{
-          flow : discard_head.flow,
+          flow : FLOW_W'(discard_head.flow),
           ext_seq: discard_head.packets[second_q].ext_seq,
           slot: discard_head.packets[second_q].slot,
           word: 1'b0,
@@ -672,13 +805,13 @@ module sps_regulator
   logic                   near_ready_q;
   logic                   near_load;
   logic                   timer_arm_q;
-  logic [     FLOW_W-1:0] timer_arm_flow_q;
+  logic [       ID_W-1:0] timer_arm_flow_q;
   logic [TIMER_KEY_W-1:0] timer_arm_key_q;
   logic                   timer_ready;
   logic                   timer_min_class;
   logic [TIMER_KEY_W-1:0] timer_min_key;
   logic                   timer_due_q;
-  logic [     FLOW_W-1:0] timer_due_flow_q;
+  logic [       ID_W-1:0] timer_due_flow_q;
   logic [TIMER_KEY_W-1:0] timer_wait;
   logic [     TIME_W-1:0] near_wait;
 
@@ -722,7 +855,7 @@ module sps_regulator
   end
 
   sps_pqueue #(
-    .LEAVES(NUM_FLOWS),
+    .LEAVES(FLOWS),
     .KEY_W (TIMER_KEY_W)
   ) u_timer (
     .clk_i      (clk_i),
@@ -747,15 +880,15 @@ module sps_regulator
 
 `ifdef SPS_ASSERTIONS_ON
   // Shadows of EDD occupancy and of the credits owed for released packets
-  logic [NUM_FLOWS-1:0]      edd_shadow_q;
-  logic [NUM_FLOWS-1:0][2:0] owed_q;
+  logic [FLOWS-1:0]      edd_shadow_q;
+  logic [FLOWS-1:0][2:0] owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       edd_shadow_q <= '0;
       owed_q       <= '0;
     end else begin
-      logic [NUM_FLOWS-1:0][2:0] owed;
+      logic [FLOWS-1:0][2:0] owed;
       owed = owed_q;
       if (enter) begin
         owed[m5_q.flow] = owed[m5_q.flow] - 3'd1;
@@ -764,11 +897,11 @@ module sps_regulator
         owed[m5_q.flow] = owed[m5_q.flow] - 3'(held);
       end
       if (arrive_valid_i) begin
-        owed[arrive_flow_i] = owed[arrive_flow_i] + 3'd1;
+        owed[arrive_flow] = owed[arrive_flow] + 3'd1;
       end
       owed_q <= owed;
       if (depart_issue_i) begin
-        edd_shadow_q[depart_flow_i] <= 1'b0;
+        edd_shadow_q[depart_flow] <= 1'b0;
       end
       if (enter) begin
         edd_shadow_q[m5_q.flow] <= 1'b1;
@@ -777,17 +910,17 @@ module sps_regulator
   end
 
   `SPS_ASSERT(a_reg_one_in_sched, enter |-> !edd_shadow_q[m5_q.flow])
-  `SPS_ASSERT(a_reg_depart_in_sched, depart_issue_i |-> edd_shadow_q[depart_flow_i])
+  `SPS_ASSERT(a_reg_depart_in_sched, depart_issue_i |-> edd_shadow_q[depart_flow])
   `SPS_ASSERT(a_reg_credit_owed, enter |-> owed_q[m5_q.flow] != 0)
   `SPS_ASSERT(a_reg_discard_owed, discard |-> owed_q[m5_q.flow] >= 3'(held))
-  `SPS_ASSERT(a_reg_release_owed, arrive_valid_i |-> 32'(owed_q[arrive_flow_i]) < REG_PLACES)
+  `SPS_ASSERT(a_reg_release_owed, arrive_valid_i |-> 32'(owed_q[arrive_flow]) < REG_PLACES)
   `SPS_ASSERT(a_reg_held_bound, m5_q.valid |-> 32'(held) <= REG_PLACES)
 `endif
 
   // Each flow has at most its releases, an enable and a disable queued
   `SPS_ASSERT(a_reg_queue_room, event_valid_i |-> queue_push_ready)
-  `SPS_ASSERT(a_reg_queue_bound, 32'(queue_count) <= (REG_PLACES + 2) * NUM_FLOWS)
-  `SPS_ASSERT(a_reg_free_bound, 32'(discard_count) <= NUM_FLOWS)
+  `SPS_ASSERT(a_reg_queue_bound, 32'(queue_count) <= EVENT_DEPTH)
+  `SPS_ASSERT(a_reg_free_bound, 32'(discard_count) <= FREE_DEPTH)
   `SPS_ASSERT(a_reg_free_room, discard |-> discard_push_ready)
   `SPS_ASSERT(a_reg_timer_ready, timer_arm_q |-> timer_ready)
   `SPS_ASSERT(a_reg_timer_class, timer_min_valid |-> !timer_min_class)
@@ -797,6 +930,14 @@ module sps_regulator
   `SPS_ASSERT(a_reg_forward_m3, behind_m3 |-> m3_q.kind != EV_DEPART)
   `SPS_ASSERT(a_reg_forward_m4, follow_q |-> m4_q.kind != EV_DEPART)
   `SPS_ASSERT(a_reg_idd_range, enter && tdt_late |-> (idd <= m5_q.param.tau_lambda))
+
+  // Flow indices within the unit's flows
+  `SPS_ASSERT(a_reg_arrive_range, arrive_valid_i |-> 32'(arrive_flow_i) < FLOWS)
+  `SPS_ASSERT(a_reg_buffer_range, buffer_valid_i |-> 32'(buffer_flow_i) < FLOWS)
+  `SPS_ASSERT(a_reg_event_range, event_valid_i |-> 32'(event_i.flow) < FLOWS)
+  `SPS_ASSERT(a_reg_param_range, param_valid_i |-> 32'(param_flow_i) < FLOWS)
+  `SPS_ASSERT(a_reg_depart_range, depart_issue_i |-> 32'(depart_flow_i) < FLOWS)
+
   `SPS_ASSERT_HANDSHAKE(a_reg_free, free_valid_o, free_ready_i, free_o)
   `SPS_ASSERT_KNOWN(a_reg_credit_known, credit_valid_o)
   `SPS_ASSERT_KNOWN(a_reg_entry_known, entry_valid_o)

@@ -5,7 +5,9 @@
 module sps_scheduler
   import sps_pkg::*;
   import sps_shaper_pkg::*;
-(
+#(
+  parameter int unsigned FLOWS = NUM_FLOWS
+) (
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic [TIME_W-1:0] now_i,
@@ -39,9 +41,23 @@ module sps_scheduler
 
   `include "sps_assert.svh"
 
+  localparam int unsigned ID_W     = $clog2(FLOWS);
   localparam int unsigned HISTORY  = 10;
   localparam int unsigned STEP_W   = 8;
   localparam int unsigned WINDOW_W = 16;
+
+  if (FLOWS > NUM_FLOWS) begin : g_flows
+    $error("sps_scheduler FLOWS must not exceed NUM_FLOWS");
+  end
+
+  // A unit with fewer flows than the block reads the low bits of each index.
+  // The initialization sweep still covers every flow of the block, so it
+  // writes the low addresses more than once and its index is not checked.
+  logic [ID_W-1:0] init_addr;
+  logic [ID_W-1:0] entry_flow;
+
+  assign init_addr  = init_addr_i[ID_W-1:0];
+  assign entry_flow = entry_i.flow[ID_W-1:0];
 
   // ===========================================================================
   // EDD queue and packet records
@@ -50,20 +66,20 @@ module sps_scheduler
   logic                   edd_ready;
   logic                   edd_pop;
   logic                   edd_min_valid;
-  logic   [   FLOW_W-1:0] edd_min_id;
+  logic   [     ID_W-1:0] edd_min_id;
   logic                   edd_min_class;
   logic   [EDD_KEY_W-1:0] edd_min_key;
   sched_t                 record;
 
   sps_pqueue #(
-    .LEAVES(NUM_FLOWS),
+    .LEAVES(FLOWS),
     .KEY_W (EDD_KEY_W)
   ) u_edd (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .upd_valid_i(entry_valid_i),
     .upd_ready_o(edd_ready),
-    .upd_id_i   (entry_i.flow),
+    .upd_id_i   (entry_flow),
     .upd_set_i  (1'b1),
     .upd_class_i(entry_i.class_two),
     .upd_key_i  (entry_i.key),
@@ -76,7 +92,7 @@ module sps_scheduler
   );
 
   sps_ram_1r1w #(
-    .DEPTH(NUM_FLOWS),
+    .DEPTH(FLOWS),
     .WIDTH($bits(sched_t))
   ) u_record_ram (
     .clk_i    (clk_i),
@@ -84,7 +100,7 @@ module sps_scheduler
     .rd_addr_i(edd_min_id),
     .rd_data_o(record),
     .wr_en_i  (init_busy_i || entry_valid_i),
-    .wr_addr_i(init_busy_i ? init_addr_i : entry_i.flow),
+    .wr_addr_i(init_busy_i ? init_addr : entry_flow),
     .wr_data_i(init_busy_i ? '0 : entry_i.packet)
   );
 
@@ -103,7 +119,7 @@ module sps_scheduler
   logic [WINDOW_W-1:0]               window;
   logic                              window_ok_q;
   logic                              exact_ok_q;
-  logic [  FLOW_W-1:0]               exact_flow_q;
+  logic [    ID_W-1:0]               exact_flow_q;
   logic                              lambda_ok;
   logic [         2:0]               gap_q;
   logic                              pace_ok;
@@ -128,7 +144,7 @@ module sps_scheduler
                 && (32'(gap_q) >= EXTRACT_CYCLES) && pace_ok && lambda_ok;
 
   assign depart_issue_o = edd_pop;
-  assign depart_flow_o = edd_min_id;
+  assign depart_flow_o = FLOW_W'(edd_min_id);
   assign depart_adt_o = now_i;
   assign depart_period_o = record.period;
   assign depart_peak_o = record.peak;
@@ -160,7 +176,7 @@ module sps_scheduler
   // ===========================================================================
 
   logic              popped_q;
-  logic [FLOW_W-1:0] popped_flow_q;
+  logic [  ID_W-1:0] popped_flow_q;
   logic [TIME_W-1:0] adt_q;
   logic              overdue;
 
@@ -181,12 +197,12 @@ module sps_scheduler
       popped_flow_q <= edd_min_id;
       adt_q         <= now_i;
       cnt_valid_o   <= edd_pop && overdue;
-      cnt_o.flow    <= edd_min_id;
+      cnt_o.flow    <= FLOW_W'(edd_min_id);
 
       if (popped_q) begin
         depart_valid_o <= 1'b1;
         depart_o <= '{
-            flow : popped_flow_q,
+            flow : FLOW_W'(popped_flow_q),
             ext_seq: record.ext_seq,
             slot: record.slot,
             length: record.length,
@@ -331,6 +347,7 @@ module sps_scheduler
 
   `SPS_ASSERT(a_sched_port_time, port_time_valid == $past(edd_pop, 2))
   `SPS_ASSERT(a_sched_entry_ready, entry_valid_i |-> edd_ready)
+  `SPS_ASSERT(a_sched_entry_range, entry_valid_i |-> 32'(entry_i.flow) < FLOWS)
   `SPS_ASSERT(a_sched_ready_held, depart_valid_o |-> depart_ready_i)
   `SPS_ASSERT_HANDSHAKE(a_sched_depart, depart_valid_o, depart_ready_i, depart_o)
   `SPS_ASSERT_KNOWN(a_sched_depart_known, depart_valid_o)

@@ -33,9 +33,6 @@ package sps_shaper_pkg;
   localparam int unsigned NEAR_NS    = 40;
   localparam int unsigned PREDICT_NS = 10;
 
-  localparam int unsigned EVENT_DEPTH = 2048;
-  localparam int unsigned FREE_DEPTH  = NUM_FLOWS;
-
   // ===========================================================================
   // Per-flow records
   // ===========================================================================
@@ -109,105 +106,10 @@ package sps_shaper_pkg;
     sched_t               packet;
   } entry_t;
 
-  // ===========================================================================
-  // Regulator pipeline stages
-  // ===========================================================================
-
-  // The keep and reset fields hold both outcomes of max{ADT, TDT} until the
-  // choice (sel) can be applied without lengthening a compare.
-
-  typedef struct packed {
-    logic              valid;
-    event_e            kind;
-    logic [FLOW_W-1:0] flow;
-    logic [TIME_W-1:0] adt;
-  } stage1_t;
-
-  typedef struct packed {
-    logic                     valid;
-    event_e                   kind;
-    logic [FLOW_W-1:0]        flow;
-    logic [TIME_W-1:0]        adt;
-    gcra_t                    gcra;
-    buffer_t [REG_PLACES-1:0] places;
-    sched_param_t             param;
-    logic [PROD_W-1:0]        period;
-    logic [PEAK_W-1:0]        peak;
-  } stage2_t;
-
-  typedef struct packed {
-    logic                     valid;
-    event_e                   kind;
-    logic [FLOW_W-1:0]        flow;
-    logic                     sel;
-    logic [FIXED_W-1:0]       tdt_keep;
-    logic [FIXED_W-1:0]       tdt_reset;
-    stime_t                   floor_keep;
-    stime_t                   floor_reset;
-    stime_t                   b;
-    logic [TIME_W-1:0]        ceil_tdt;
-    logic [TIME_W-1:0]        earliest;
-    buffer_t [REG_PLACES-1:0] places;
-    sched_param_t             param;
-  } stage3_t;
-
-  typedef struct packed {
-    logic                     valid;
-    event_e                   kind;
-    logic [FLOW_W-1:0]        flow;
-    logic                     sel;
-    stime_t                   a_keep;
-    stime_t                   a_reset;
-    stime_t                   b;
-    logic [TIME_W-1:0]        due_keep;
-    logic [TIME_W-1:0]        due_reset;
-    logic [FIXED_W-1:0]       tdt_new;
-    logic [TIME_W-1:0]        earliest;
-    buffer_t [REG_PLACES-1:0] places;
-    sched_param_t             param;
-  } stage4_t;
-
-  typedef struct packed {
-    logic                     valid;
-    event_e                   kind;
-    logic [FLOW_W-1:0]        flow;
-    logic                     sel;
-    logic                     ge_keep;
-    logic                     ge_reset;
-    logic                     ge_b;
-    logic [REG_PLACES-1:0]    ge_release;
-    logic                     keep_over_b;
-    logic                     reset_over_b;
-    logic                     late_keep;
-    logic                     late_reset;
-    logic                     near_keep;
-    logic                     near_reset;
-    logic                     near_b;
-    logic [REG_PLACES-1:0]    near_release;
-    logic [TIME_W-1:0]        g_next;
-    logic [TIME_W-1:0]        tdt_ceil;
-    logic [IDD_W-1:0]         idd_keep;
-    logic [IDD_W-1:0]         idd_reset;
-    logic [DUE_W-1:0]         due_keep;
-    logic [DUE_W-1:0]         due_reset;
-    logic [DUE_W-1:0]         due_delta;
-    logic [TIME_W-1:0]        entry_time;
-    logic [FIXED_W-1:0]       tdt_new;
-    logic [TIME_W-1:0]        earliest;
-    buffer_t [REG_PLACES-1:0] places;
-    sched_param_t             param;
-  } stage5_t;
-
+  // Slot of a packet discarded from the regulator
   typedef struct packed {
     logic [EXT_W-1:0]  ext_seq;
     logic [SLOT_W-1:0] slot;
   } slot_ref_t;
-
-  // Packets of a flow discarded together, the older one first
-  typedef struct packed {
-    logic [FLOW_W-1:0]          flow;
-    logic                       both;
-    slot_ref_t [REG_PLACES-1:0] packets;
-  } discard_t;
 
 endpackage
