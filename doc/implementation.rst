@@ -23,51 +23,120 @@ moved by pnr/ports.tcl from the virtual clock to the clock pin of one
 register of the unit, so that each corner times its ports against its own
 clock tree.
 
+1.1 Reset timing
+----------------
+
+The constraints make ``rst_ni`` a false path. This is right for the top,
+where the reset synchronizer (``sps_rst_sync``) asserts the reset at once and
+releases it on a clock edge, and its output is timed to the reset pins as
+recovery and removal. A unit laid out alone takes ``rst_ni`` from the
+synchronizer's flip-flop through the top's reset tree, so its release must
+meet recovery and removal at every asynchronous reset pin of the unit.
+
+pnr/reset.tcl therefore removes the false path at the end of the floorplan
+(``POST_FLOORPLAN_TCL``) whenever the design contains no reset synchronizer.
+``rst_ni`` then keeps the port budget that the constraints give every data
+input, measured from the reference clock pin of pnr/ports.tcl.
+
+=================== ======= ==============================================
+Check               Budget  Meaning
+=================== ======= ==============================================
+Recovery (setup)    625 ps  latest release after the clock edge at the port
+Removal (hold)      40 ps   earliest release after the clock edge at the port
+=================== ======= ==============================================
+
+The false path is kept through synthesis and the floorplan's setup repair,
+because the synthesized reset net drives every flip-flop from one port and
+is only buffered in placement. The constraints that synthesis writes out
+are unchanged.
+
+The timer reports recovery and removal checks in a path group of their own
+(``asynchronous``), which the routed timing of pnr/report.py includes in its
+worst setup and hold slack. The report also prints the worst recovery and
+removal slack over both corners, and marks a unit whose release was not
+timed.
+
 2 Sign-off
 ==========
 
 A unit is signed off when every net is routed, the router reports no
-violation, and neither corner has negative setup or hold slack. The units
-signed off are listed below with their slack in ps, measured by
-``make pnr`` and ``make signoff``. Every routed netlist listed is equal to
-its RTL.
+violation, and neither corner has negative setup or hold slack, recovery and
+removal included. Every unit was laid out with the final configuration and
+the release of ``rst_ni`` timed. The units are listed below with their slack
+in ps, measured by ``make pnr`` (layout and timing) and ``make signoff``
+(``equiv-unit/<unit>``). Every routed netlist listed is equal to its RTL.
 
-=================== ========= ======== ======== ============== ==============
-Unit                Parameter Cells    Area um2 WC setup/hold  BC setup/hold
-=================== ========= ======== ======== ============== ==============
-sps_time_base                 466      49       860.0 / 32.1   1111.6 / 19.3
-sps_egress_launch             4,662    528      140.2 / 19.9   470.2 / 11.0
-sps_play_pick                 5,712    585      263.6 / 41.2   528.4 / 36.3
-sps_play_flush                2,422    294      836.6 / 28.8   1156.6 / 26.1
-sps_play_issue                528      41       173.0 / 40.6   497.7 / 26.7
-sps_play_arbiter    CREDITS 2 18,151   2,325    212.4 / 53.3   467.6 / 7.8
-sps_pqueue          LEAVES 64 45,583   6,517    327.4 / 44.0   820.1 / 1.3
-sps_egress_editor             17,729   2,367    615.2 / 30.2   1196.1 / 8.8
-sps_rx_parser                 26,293   8,491    669.5 / 12.8   1053.5 / 4.4
-sps_time_map                  32,789   10,515   383.0 / 16.1   623.0 / 7.6
-sps_play_timer                78,272   14,756   129.5 / 40.1   813.9 / 8.5
-sps_present_plane             7,844    2,415    276.5 / 11.1   569.6 / 9.0
-sps_shaper_release            13,734   3,852    327.6 / 13.8   1061.4 / 8.3
-sps_egress_reader             31,884   9,501    221.3 / 23.0   842.6 / 9.5
-sps_buffer_writer             22,749   4,098    725.6 / 14.2   1087.5 / 9.2
-sps_regs                      21,439   13,583   928.4 / 31.3   1183.7 / 18.0
-sps_flow_lookup               23,639   10,937   495.9 / 29.8   643.0 / 9.2
-sps_egress_buffer             29,577   13,575   716.3 / 51.6   1057.5 / 20.7
-sps_stats                     57,590   29,228   266.1 / 43.4   989.3 / 8.4
-=================== ========= ======== ======== ============== ==============
+=================== ========= ======== ======== ============== ============== ================
+Unit                Parameter Cells    Area um2 WC setup/hold  BC setup/hold  Recovery/removal
+=================== ========= ======== ======== ============== ============== ================
+sps_rx_parser                 34,836   14,542   619.3 / 17.8   993.4 / 6.0    700.8 / 107.8
+sps_flow_lookup               23,883   10,964   592.3 / 37.3   693.8 / 9.0    841.2 / 81.9
+sps_merge                     48,624   19,628   205.2 / 19.4   572.5 / 7.9    300.8 / 40.3
+sps_buffer_writer             22,771   4,113    713.4 / 18.8   1092.0 / 12.8  1192.4 / 31.8
+sps_regs                      21,626   13,591   632.3 / 18.8   706.8 / 17.4   830.8 / 86.6
+sps_stats                     57,169   29,177   248.8 / 38.3   1035.1 / 10.9  621.0 / 163.0
+sps_time_base                 369      42       858.7 / 14.4   1150.5 / 16.2  1204.6 / 16.2
+sps_egress_reader             32,425   9,550    182.1 / 16.3   826.1 / 10.4   937.0 / 27.0
+sps_egress_editor             17,735   2,367    610.8 / 20.2   1199.4 / 8.9   1285.5 / 17.4
+sps_egress_buffer             30,021   13,606   785.6 / 41.7   1067.9 / 21.7  969.0 / 81.1
+sps_egress_launch             4,440    501      202.6 / 14.7   517.5 / 15.8   1275.0 / 25.7
+sps_time_map                  32,974   10,531   319.0 / 31.3   596.7 / 7.5    874.8 / 49.5
+sps_play_arbiter    CREDITS 2 18,126   2,326    301.1 / 79.4   552.9 / 25.3   860.7 / 48.8
+sps_present_plane             7,818    2,414    259.5 / 14.2   573.4 / 9.4    1073.6 / 50.9
+sps_play_pick                 5,715    586      288.3 / 68.6   559.3 / 35.8   1192.2 / 51.5
+sps_play_timer                79,422   14,710   161.8 / 43.8   829.5 / 8.1    457.5 / 70.5
+sps_play_flush                2,405    292      858.1 / 40.7   1149.2 / 27.3  1186.1 / 53.0
+sps_play_issue                537      42       211.8 / 15.0   517.0 / 14.4   1394.0 / 14.4
+sps_shaper_release            13,753   3,857    329.9 / 8.8    1087.5 / 8.5   1052.5 / 53.2
+sps_pqueue          LEAVES 64 45,098   6,476    317.8 / 9.6    930.4 / 8.3    817.5 / 36.4
+sps_regulator       FLOWS 64  85,289   15,315   152.5 / 20.8   801.7 / 8.3    505.9 / 58.2
+sps_scheduler       FLOWS 64  61,572   11,939   230.3 / 15.8   539.3 / 8.6    644.2 / 26.7
+=================== ========= ======== ======== ============== ============== ================
 
-Cells are counted after layout and include the buffers added for hold. The
-first seven rows were laid out before the final port and macro placement
-scripts and have not been run again with them. sps_play_timer synthesizes to
-64,685 cells, above the 40,000 limit, and has no size parameter, so it was
-laid out whole, with its macros placed by the flow's own macro placer.
+Cells are counted after layout and include the tap cells and the buffers
+added for hold, and the area includes the macros. The recovery slack is the
+worse of the two corners, and so is the removal slack. The RTP parser holds
+40 register files since its leg buffer grew to 512 beats. sps_play_timer
+synthesizes to 64,685 cells, above the 40,000 limit, and has no size
+parameter, so it is laid out whole. The shaper's regulator and scheduler
+are laid out at 64 flows (``FLOWS``), the smallest size their queue takes.
+They stay above 40,000 cells there, because the queue (sps_pqueue, which
+takes 64 leaves at least) is about 40,000 cells alone. At the full size of
+512 flows both units were proved equal to their RTL before the parameter
+was added, by the equivalence checker on their synthesized netlists.
+
+2.1 Merge
+---------
+
+sps_merge holds 52 register files of 128 x 64 bits. Its first layout, with
+the flow's own macro placer, left 7,511 router violations and 6 opens, most
+of them spacing faults on M4, the layer of the macro pins. With the macro
+columns of pnr/macros.tcl the register files stand in 8 columns of up to 7,
+14.688 um apart, and every run routed with no violation. The global router
+found no area above 113% of what the detailed router can fill, and the
+detailed router cleared the 3,600 violations of its first pass in its
+optimization passes. Of the 48,624 cells, 16,225 are tap cells, because the
+register files set a core of about 61,600 um2.
+
+The merge RTL was changed while this attempt was made, so it was laid out
+three times. The table below gives each run, and the last one, on the RTL
+as integrated, is the result in Section 2.
+
+=============================================== ========== ===== ==============
+Run                                             Violations Opens Slack ps
+=============================================== ========== ===== ==============
+Macro placer (first attempt)                    7,511      6     --
+Macro columns, reset release not timed          0          0     7.9 (BC hold)
+Macro columns, reset release timed              0          0     7.6 (BC hold)
+Macro columns, reset release timed, final RTL   0          0     7.9 (BC hold)
+=============================================== ========== ===== ==============
 
 3 Open items
 ============
 
-sps_merge left 7,511 router violations and 6 opens at its first attempt and
-has not been run with the macro columns. The shaper's regulator and scheduler
-hold the full-size queue and have no size parameter, so they are not laid
-out. Reset recovery and removal are not timed, because ``rst_ni`` is a false
-path in the unit layouts. The router gave 0 and 3,421 violations on two runs
-of one netlist and placement, so a result can differ between runs.
+The regulator and scheduler are laid out only at 64 flows, above the 40,000
+cells at which a unit is laid out alone, and they have no testbench of
+their own at that size. The router gave 0 and 3,421 violations on two runs of
+one netlist and placement, so a result can differ between runs. A change to
+the RTL of a unit needs its layout and equivalence check to be run again,
+because the figures above hold for the RTL that they were measured on.

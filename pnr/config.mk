@@ -13,9 +13,11 @@ export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_SDC)
 
-# Port delays move to each corner's clock tree once the netlist is read
-PNR_CONFIG_DIR       := $(dir $(lastword $(MAKEFILE_LIST)))
-export POST_SYNTH_TCL = $(PNR_CONFIG_DIR)ports.tcl
+# Port delays move to each corner's clock tree once the netlist is read.
+# The release of rst_ni is timed from the end of the floorplan.
+PNR_CONFIG_DIR           := $(dir $(lastword $(MAKEFILE_LIST)))
+export POST_SYNTH_TCL     = $(PNR_CONFIG_DIR)ports.tcl
+export POST_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)reset.tcl
 
 # -----------------------------------------------------------------------------
 # Memories

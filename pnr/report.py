@@ -77,7 +77,8 @@ def liberty_files(logs):
 
 def corner_slacks(unit, logs, results):
     """Worst setup and hold slack at each corner, timed by the open timer on
-    the routed netlist, its constraints and its extracted parasitics."""
+    the routed netlist, its constraints and its extracted parasitics, and the
+    recovery and removal slack of the reset release among them."""
     for name in ("6_final.v", "6_final.sdc", "6_final.spef"):
         read(results / name)
     lines = [f"define_corners {' '.join(CORNERS)}"]
@@ -100,17 +101,22 @@ def corner_slacks(unit, logs, results):
         script.write("\n".join(lines) + "\n")
         script.flush()
         run = subprocess.run(["sta", "-no_splash", "-exit", script.name], capture_output=True, text=True)
-    # One table of slack by path group follows each marker
+    # One table of slack by path group follows each marker. Recovery and
+    # removal checks form the timer's asynchronous group, so they count in
+    # the worst setup and hold slack as well.
     slacks = {}
+    release = {}
     for block in re.split(r"^slack ", run.stdout, flags=re.M)[1:]:
         corner, kind = block.split()[:2]
-        values = re.findall(r"^\S+\s+(-?[0-9.]+)$", block, re.M)
-        if values:
-            slacks[(corner, kind)] = min(float(value) for value in values)
+        groups = dict(re.findall(r"^(\S+)\s+(-?[0-9.]+)$", block, re.M))
+        if groups:
+            slacks[(corner, kind)] = min(float(value) for value in groups.values())
+        if "asynchronous" in groups:
+            release[(corner, kind)] = float(groups["asynchronous"])
     if run.returncode != 0 or len(slacks) != 2 * len(CORNERS):
         tail = "\n".join((run.stdout + run.stderr).splitlines()[-10:])
         raise ReportError(f"timing of {unit} at {', '.join(CORNERS)} failed:\n{tail}")
-    return slacks
+    return slacks, release
 
 
 def unit_results(folder, unit):
@@ -125,7 +131,7 @@ def unit_results(folder, unit):
     }
     row["drc"], row["opens"] = route_faults(logs, reports)
     try:
-        row["slack"] = corner_slacks(unit, logs, results)
+        row["slack"], row["release"] = corner_slacks(unit, logs, results)
     except ReportError as error:
         row["slack"] = None
         row["reason"] = str(error).splitlines()[0]
@@ -145,7 +151,8 @@ def main():
 
     header = (
         f"{'unit':<20} {'cells':>7} {'macros':>6} {'area um2':>9}"
-        f" {'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'opens':>5}  result"
+        f" {'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8}"
+        f" {'recovery':>9} {'removal':>8} {'DRC':>5} {'opens':>5}  result"
     )
     print(header)
     failed = 0
@@ -161,17 +168,29 @@ def main():
             failed += 1
             print(
                 f"{unit:<20} {row['cells']:7d} {row['macros']:6d} {row['area']:9.1f}"
-                f" {'-':>9} {'-':>8} {'-':>9} {'-':>8}"
+                f" {'-':>9} {'-':>8} {'-':>9} {'-':>8} {'-':>9} {'-':>8}"
                 f" {row['drc']:5d} {row['opens']:5d}  fails, {row['reason']}"
             )
             continue
         signed_off = row["drc"] == 0 and row["opens"] == 0 and min(slack.values()) >= 0
         failed += not signed_off
+        result = "signed off" if signed_off else "fails"
+
+        # Worst recovery and removal over both corners
+        release = row["release"]
+        recovery = [value for (_, kind), value in release.items() if kind == "setup"]
+        removal = [value for (_, kind), value in release.items() if kind == "hold"]
+        recovery = f"{min(recovery):9.1f}" if recovery else f"{'-':>9}"
+        removal = f"{min(removal):8.1f}" if removal else f"{'-':>8}"
+        if not release:
+            result += ", reset release not timed"
+
         print(
             f"{unit:<20} {row['cells']:7d} {row['macros']:6d} {row['area']:9.1f}"
             f" {slack[('WC', 'setup')]:9.1f} {slack[('WC', 'hold')]:8.1f}"
             f" {slack[('BC', 'setup')]:9.1f} {slack[('BC', 'hold')]:8.1f}"
-            f" {row['drc']:5d} {row['opens']:5d}  {'signed off' if signed_off else 'fails'}"
+            f" {recovery} {removal}"
+            f" {row['drc']:5d} {row['opens']:5d}  {result}"
         )
     print()
     print(f"{len(args.units) - failed} of {len(args.units)} units signed off (slack in ps)")

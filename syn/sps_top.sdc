@@ -60,6 +60,8 @@ set_max_fanout 16 [current_design]
 # rst_ni asserts asynchronously and is released through the reset
 # synchronizer, so paths from it are false. Its net is not buffered before
 # placement, and timing it here would only measure that. The synchronizer's
-# output is timed to the reset pins as recovery.
+# output is timed to the reset pins as recovery and removal. A unit laid out
+# alone takes rst_ni from that synchronizer, so its layout lifts this
+# exception after the floorplan and times the release (pnr/reset.tcl).
 set_false_path -from [get_ports rst_ni] \
   -comment "asynchronous assertion, release through the reset synchronizer"
