@@ -87,7 +87,11 @@ Resync after a sender restart         9.4       test_merge_cases.restart_new_ssr
                                                 merge resync_new_ssrc, resync_same_ssrc_case1, stale_expiry_case2,
                                                 run_length_at_most_ring
 Restart of an empty flow at a resync  9.4, 17.2 test_review_cases.empty_flow_restarts_at_resync,
-                                                resync_stands_while_a_packet_is_held, dv/model/tests (merge and block)
+                                                resync_stands_while_a_packet_is_held, dv/model/tests (merge and block),
+                                                merge restart_empty_flow_u2, restart_after_held_slot,
+                                                restart_held_by_free_in_flight, restart_held_by_claim_in_flight,
+                                                restart_back_to_back, restart_by_late_run,
+                                                test_playout test_restart_moves_p
 Per-leg loss and order                9.5       test_datapath.lossy_legs_merge, merge random_two_legs_seed1 to 3
 Window base and FREE                  9.6       merge free_without_advance_case6, discard_holds_base_t3,
                                                 test_review_cases.held_packet_ring_of_4 and _16
@@ -116,6 +120,10 @@ Registers, access and write strobes   4         test_registers (all, write_strob
                                                 dv/tests/test_reg_header.py
 Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear
 Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames
+Writes outstanding and write stalls   7.3, 18   test_performance.writes_outstanding, awready_stall_copies,
+                                                awready_stall_new_packets, bresp_stall_new_packets
+Single flow at 32 Mpps                18        test_performance.single_flow_rate
+Extraction and lookup rates           18        tb_shaper extraction_rate, test_flow_lookup test_lookup_rate
 System time and its wrap              2.3       test_datapath.system_time_wrap, tb_shaper time_wrap_and_idle
 Long-run rate of the 14.32 rates      12.2      cycle long_run_rate against the exact schedule in fractions
 Delay bound and Policy 2 admission    12.4      dv/model/tests/test_model_gcra_bound.py, tb_shaper reference_setup
