@@ -92,7 +92,7 @@ def random_keys(rng, count):
 def key_desc(key, seq=0):
     return {"leg": key >> 48 & 1, "dst_ip": key >> 16 & 0xFFFFFFFF, "dst_port": key & 0xFFFF,
             "seq": seq & 0xFFFF, "timestamp": seq * 90 & 0xFFFFFFFF, "ssrc": 0x5EED,
-            "length": 40 + seq % 2000, "buf_ptr": seq & 0xFF, "arrival": 123456 + seq}
+            "length": 40 + seq % 2000, "buf_ptr": seq & 0x1FF, "arrival": 123456 + seq}
 
 
 def desc_key(desc):

@@ -16,16 +16,17 @@ from traffic import tshark_fields, write_capture
 
 # A packet can be skipped only while its write is still in flight when the
 # deadline of a later present packet passes (Section 17.1). Its write completes
-# at most 2.1 us after its first beat: 69 ns of reception (33 beats), 1.5 us in
-# the leg buffer behind the write stall that the buffer is sized to absorb, and
-# the 500 ns write response of the slowest memory the tests program. A run
+# at most 2.3 us after its first beat: 69 ns of reception (33 beats), 1.5 us in
+# the leg buffer behind the write stall that the buffer is sized to absorb, 69 ns
+# for its own burst of up to 33 beats, the 500 ns write response of the slowest
+# memory the tests program, and up to 160 ns of pipeline. A run
 # that exceeds this fails. Below that bound the delivery check takes each
 # packet's own write completion, in the block and in the model, and adds the
 # playout pipeline from the write response to the evaluation, 0.1 us. A packet
 # whose later write still falls that close to the earliest deadline of a later
 # packet of its flow may leave or be discarded. Every other accepted packet
 # must be delivered exactly as the model delivers it.
-WRITE_BOUND_NS = 2_100
+WRITE_BOUND_NS = 2_300
 PLAYOUT_GUARD_NS = 100
 MODEL_WRITE_NS = 200
 

@@ -61,11 +61,11 @@ class WriteWatch:
             self.peak = max(self.peak, self.level)
 
 
-def line_rate_flows(count, first=100):
-    """Flows of 128-byte frames whose GCRA passes their share of one leg."""
-    packet_rate = 1e3 / (wire_cycles(FRAME_BYTES) * PERIOD_PS / 1000)
-    share_bytes_per_ns = packet_rate / 1e3 / count * FRAME_BYTES
-    return [make_flow(first + index, payload=FRAME_BYTES - 54, ring_log=9, ring_base=index * 512,
+def line_rate_flows(count, first=100, frame_bytes=FRAME_BYTES):
+    """Flows of one frame size whose GCRA passes their share of one leg."""
+    packet_rate = 1e3 / (wire_cycles(frame_bytes) * PERIOD_PS / 1000)
+    share_bytes_per_ns = packet_rate / 1e3 / count * frame_bytes
+    return [make_flow(first + index, payload=frame_bytes - 54, ring_log=9, ring_base=index * 512,
                       delay=4_000, rate_x=0.01, rate_t=0.7 / share_bytes_per_ns, tau=2_000)
             for index in range(count)]
 
@@ -78,9 +78,9 @@ def stamp(flow, cycle):
     return frame
 
 
-def new_packets(legs, count, start_cycle):
+def new_packets(legs, count, start_cycle, frame_bytes=FRAME_BYTES):
     """Line rate on both legs, each leg carrying its own flows round robin."""
-    interval = wire_cycles(FRAME_BYTES)
+    interval = wire_cycles(frame_bytes)
     schedule = []
     for number in range(count):
         for leg, flows in enumerate(legs):
@@ -166,16 +166,16 @@ async def writes_outstanding(dut):
 # Leg buffer and descriptor queue
 # =============================================================================
 
-async def write_stall(dut, channel, new, name):
-    """128-byte line rate on both legs across a 1.5 us write stall."""
-    flows = line_rate_flows(2 * FLOWS_PER_LEG)
+async def write_stall(dut, channel, new, name, frame_bytes=FRAME_BYTES):
+    """Line rate on both legs across a 1.5 us write stall."""
+    flows = line_rate_flows(2 * FLOWS_PER_LEG, frame_bytes=frame_bytes)
     env, registers, scoreboard = await start_line_rate(dut, flows)
     watch = WriteWatch(dut)
 
-    count = int(5_000 * 1000 / PERIOD_PS / wire_cycles(FRAME_BYTES))
+    count = int(5_000 * 1000 / PERIOD_PS / wire_cycles(frame_bytes))
     if new:
         schedule = new_packets([flows[:FLOWS_PER_LEG], flows[FLOWS_PER_LEG:]], count,
-                               env.cycle + 50)
+                               env.cycle + 50, frame_bytes)
     else:
         schedule = copies(flows, count, env.cycle + 50)
     stalled = getattr(env.memory.write_if, f"{channel}_channel")
@@ -184,7 +184,8 @@ async def write_stall(dut, channel, new, name):
 
     sent = 2 * count if new else count
     drops = await check_no_pipeline_drop(registers, flows)
-    summary = (f"{count} frames on each leg, {'new packets' if new else 'copies'}, "
+    summary = (f"{count} frames of {frame_bytes + 4} bytes on each leg, "
+               f"{'new packets' if new else 'copies'}, "
                f"{channel} channel held for {STALL_NS} ns: pipeline drops {drops or 'none'}, "
                f"largest writes outstanding {watch.peak}")
     record(dut, name, summary)
@@ -203,6 +204,24 @@ async def awready_stall_copies(dut):
 async def awready_stall_new_packets(dut):
     """awready low for 1.5 us with new packets on both legs: no drop."""
     await write_stall(dut, "aw", True, "awready_stall_new_packets.txt")
+
+
+@cocotb.test()
+async def wready_stall_new_packets(dut):
+    """wready low for 1.5 us with new packets on both legs: no drop."""
+    await write_stall(dut, "w", True, "wready_stall_new_packets.txt")
+
+
+@cocotb.test()
+async def awready_stall_three_beat_datagrams(dut):
+    """147-byte frames, whose 129-byte datagrams take three beats each: no drop."""
+    await write_stall(dut, "aw", True, "awready_stall_147_byte_frames.txt", frame_bytes=143)
+
+
+@cocotb.test()
+async def awready_stall_largest_datagrams(dut):
+    """Datagrams of 2,048 bytes, 32 beats each: no drop."""
+    await write_stall(dut, "aw", True, "awready_stall_largest_datagrams.txt", frame_bytes=2062)
 
 
 @cocotb.test()
