@@ -132,11 +132,9 @@ first beat that the whole datagram fits. A frame that is dropped rewinds the
 write pointer, so nothing is freed later for it. The descriptor is pushed
 into the leg's descriptor queue at the last beat, once the MAC error flag is
 known. The leg buffer holds 512 beats and the descriptor queue 256 entries,
-one leg buffer of 128-byte frames, which covers a DRAM write stall of about
-3 µs at line rate. With half of each, a 1.5 µs stall at line rate dropped
-one or two frames per leg in the performance test, because the frames
-already in the pipeline when the stall begins also hold space, so both were
-doubled.
+one leg buffer of 128-byte frames. They cover a DRAM write stall of about
+2.2 µs at line rate for frames of 128 bytes and up (2.9 µs at 128 bytes,
+and least at 147 bytes, whose datagrams take three beats).
 
 4.2 Lookup
 ----------

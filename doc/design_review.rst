@@ -13,8 +13,9 @@ findings T2 to T5 come from the review of that change. T3 was later fixed
 by advancing B only on egress FREEs, and findings U1 to U5 come from the
 review of that change. U2 was later fixed by restarting an empty flow at a
 resync, and findings V1 to V8 come from the review of that change. Finding
-W1 was measured by the performance test. The fixes are specified in the
-interface specification.
+W1 was measured by the performance test, and findings X1 to X4 come from
+the review of its fix. The fixes are specified in the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -357,3 +358,34 @@ interface specification.
      - Medium
      - The leg buffer holds 512 beats and the descriptor queue 256 entries.
      - Top level: awready_stall_copies, awready_stall_new_packets
+   * - X1
+     - The stall tests ran only 128-byte frames, whose peak need of about 262
+       beats any buffer of that size meets, so they could not show the added
+       margin. The worst size is a 147-byte frame (three beats, about 347
+       beats per leg under a 1.5 µs stall), and 2,048-byte datagrams need
+       352.
+     - Medium
+     - Stall tests at 147-byte frames and 2,048-byte datagrams.
+     - Top level: awready_stall_three_beat_datagrams,
+       awready_stall_largest_datagrams
+   * - X2
+     - The architecture said the buffer covers about 3 µs, which holds only
+       at 128-byte frames.
+     - Low
+     - About 2.2 µs for frames of 128 bytes and up.
+     - Specification only
+   * - X3
+     - The datasheet named neither the stalled channel nor the time between
+       stalls. A wready stall was not tested, and a second 1.5 µs stall
+       10 µs after the first drops frames at 147-byte frames.
+     - Low
+     - Section 18 names awready, wready and held responses, and gives the
+       computed recovery time of about 22 µs.
+     - Top level: wready_stall_new_packets. Back-to-back stalls are not
+       tested
+   * - X4
+     - The lookup testbench set an 8-bit buffer pointer, so bit 8 never
+       passed through it.
+     - Low
+     - Pointers of 9 bits.
+     - Lookup testbench

@@ -1417,3 +1417,9 @@ Descriptors into the lookup                    One per cycle, 480 M/s (169 M/s n
 Leg buffer and descriptor queue                A write stall of 1.5 µs at 128-byte frames
 Single flow                                    32 Mpps
 ============================================== ===============================================
+
+A write stall is ``m_axi_awready`` or ``m_axi_wready`` held low, or the
+write responses held back. After a stall of 1.5 µs with new packets on both
+legs at 147-byte frames, the writer needs about 22 µs at full load to return
+the leg buffer space (a computed figure), so a second stall that comes
+sooner can drop frames.

@@ -56,7 +56,7 @@ Invariant                                Check                                  
 Each extended sequence number leaves     Scoreboard, per flow, on the tshark-decoded   Merge testbench (duplicates, wrap);
 at most once and in ascending order      capture                                       formal: slot manager, egress reader
 A packet inside the window before its    Scoreboard against the model, with the        test_full_scale, test_merge_cases,
-deadline is delivered                    write latency bound of 2.1 us enforced        test_review_cases
+deadline is delivered                    write latency bound of 2.3 us enforced        test_review_cases
 GCRA(X,0) and GCRA(T,tau) at the flow's  Scoreboard at every departure, and at the     Shaper testbench (random_conformance,
 fixed-point values                       port in runs without late launches            long_run_rate, cycle cases)
 At most one packet of a flow in the      Shaper cycle model                            tb_shaper_places
