@@ -60,7 +60,8 @@ SIM2_BUILD   = $(abspath $(BUILD))/poppy
 
 # Top-level test modules that pass on Poppy
 SIM2_TOP_MODULES ?= test_registers test_reset test_datapath test_merge_cases test_errors \
-                    test_review_cases test_scheduling test_full_scale test_line_rate
+                    test_review_cases test_scheduling test_full_scale test_line_rate \
+                    test_performance
 SIM2_SEED        = $(or $(SEED),1)
 
 .PHONY: test-sim2
