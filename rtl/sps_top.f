@@ -41,7 +41,7 @@ egress/sps_egress_editor.sv
 egress/sps_egress_buffer.sv
 egress/sps_egress_launch.sv
 egress/sps_egress.sv
-regs/sps_axil_slave.sv
+common/sps_axil_slave.sv
 regs/sps_regs.sv
 regs/sps_counter_bank.sv
 regs/sps_stats.sv

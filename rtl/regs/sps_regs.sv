@@ -88,7 +88,10 @@ module sps_regs
   logic [AXIL_DATA_W-1:0] reg_rd_data;
   logic                   reg_rd_error;
 
-  sps_axil_slave u_axil_slave (
+  sps_axil_slave #(
+    .ADDR_W (AXIL_ADDR_W),
+    .DATA_W (AXIL_DATA_W)
+  ) u_axil_slave (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .s_axil_awaddr_i  (s_axil_awaddr_i),

@@ -24,7 +24,7 @@ SOURCES = [
     ROOT / "rtl/regs/sps_regs_pkg.sv",
     ROOT / "rtl/common/sps_ram_1rw.sv",
     ROOT / "rtl/common/sps_ram_1r1w.sv",
-    ROOT / "rtl/regs/sps_axil_slave.sv",
+    ROOT / "rtl/common/sps_axil_slave.sv",
     ROOT / "rtl/regs/sps_regs.sv",
     ROOT / "rtl/regs/sps_counter_bank.sv",
     ROOT / "rtl/regs/sps_stats.sv",

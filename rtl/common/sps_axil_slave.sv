@@ -2,42 +2,44 @@
 // sps_axil_slave.sv : AXI4-Lite slave to register strobes
 // =============================================================================
 
-module sps_axil_slave
-  import sps_pkg::*;
-(
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+module sps_axil_slave #(
+  parameter int unsigned ADDR_W = 16,
+  parameter int unsigned DATA_W = 32,
+  localparam int unsigned STRB_W = DATA_W / 8
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
 
   // AXI4-Lite
-  input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
-  input  logic [2:0]             s_axil_awprot_i,
-  input  logic                   s_axil_awvalid_i,
-  output logic                   s_axil_awready_o,
-  input  logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
-  input  logic [3:0]             s_axil_wstrb_i,
-  input  logic                   s_axil_wvalid_i,
-  output logic                   s_axil_wready_o,
-  output logic [1:0]             s_axil_bresp_o,
-  output logic                   s_axil_bvalid_o,
-  input  logic                   s_axil_bready_i,
-  input  logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
-  input  logic [2:0]             s_axil_arprot_i,
-  input  logic                   s_axil_arvalid_i,
-  output logic                   s_axil_arready_o,
-  output logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
-  output logic [1:0]             s_axil_rresp_o,
-  output logic                   s_axil_rvalid_o,
-  input  logic                   s_axil_rready_i,
+  input  logic [ADDR_W-1:0] s_axil_awaddr_i,
+  input  logic [2:0]        s_axil_awprot_i,
+  input  logic              s_axil_awvalid_i,
+  output logic              s_axil_awready_o,
+  input  logic [DATA_W-1:0] s_axil_wdata_i,
+  input  logic [STRB_W-1:0] s_axil_wstrb_i,
+  input  logic              s_axil_wvalid_i,
+  output logic              s_axil_wready_o,
+  output logic [1:0]        s_axil_bresp_o,
+  output logic              s_axil_bvalid_o,
+  input  logic              s_axil_bready_i,
+  input  logic [ADDR_W-1:0] s_axil_araddr_i,
+  input  logic [2:0]        s_axil_arprot_i,
+  input  logic              s_axil_arvalid_i,
+  output logic              s_axil_arready_o,
+  output logic [DATA_W-1:0] s_axil_rdata_o,
+  output logic [1:0]        s_axil_rresp_o,
+  output logic              s_axil_rvalid_o,
+  input  logic              s_axil_rready_i,
 
   // Register strobes
-  output logic                   reg_wr_o,
-  output logic [AXIL_ADDR_W-1:2] reg_wr_addr_o,
-  output logic [AXIL_DATA_W-1:0] reg_wr_data_o,
-  output logic [3:0]             reg_wr_strb_o,
-  input  logic                   reg_wr_error_i,
-  output logic [AXIL_ADDR_W-1:2] reg_rd_addr_o,
-  input  logic [AXIL_DATA_W-1:0] reg_rd_data_i,
-  input  logic                   reg_rd_error_i
+  output logic              reg_wr_o,
+  output logic [ADDR_W-1:2] reg_wr_addr_o,
+  output logic [DATA_W-1:0] reg_wr_data_o,
+  output logic [STRB_W-1:0] reg_wr_strb_o,
+  input  logic              reg_wr_error_i,
+  output logic [ADDR_W-1:2] reg_rd_addr_o,
+  input  logic [DATA_W-1:0] reg_rd_data_i,
+  input  logic              reg_rd_error_i
 );
 
   `include "sps_assert.svh"
@@ -55,16 +57,16 @@ module sps_axil_slave
   // Write channels
   // ===========================================================================
 
-  logic                   aw_full_q;
-  logic [AXIL_ADDR_W-1:2] aw_addr_q;
-  logic                   w_full_q;
-  logic [AXIL_DATA_W-1:0] w_data_q;
-  logic [3:0]             w_strb_q;
-  logic                   b_valid_q;
-  logic [1:0]             b_resp_q;
-  logic                   aw_take;
-  logic                   w_take;
-  logic                   b_done;
+  logic              aw_full_q;
+  logic [ADDR_W-1:2] aw_addr_q;
+  logic              w_full_q;
+  logic [DATA_W-1:0] w_data_q;
+  logic [STRB_W-1:0] w_strb_q;
+  logic              b_valid_q;
+  logic [1:0]        b_resp_q;
+  logic              aw_take;
+  logic              w_take;
+  logic              b_done;
 
   // The synchronized reset gates the ready outputs, so nothing is taken
   // during reset and a request is taken in the first cycle after it. The
@@ -92,7 +94,7 @@ module sps_axil_slave
     end else begin
       if (aw_take) begin
         aw_full_q <= 1'b1;
-        aw_addr_q <= s_axil_awaddr_i[AXIL_ADDR_W-1:2];
+        aw_addr_q <= s_axil_awaddr_i[ADDR_W-1:2];
       end
       if (w_take) begin
         w_full_q <= 1'b1;
@@ -121,14 +123,14 @@ module sps_axil_slave
   // Read channels
   // ===========================================================================
 
-  logic                   ar_full_q;
-  logic [AXIL_ADDR_W-1:2] ar_addr_q;
-  logic                   r_valid_q;
-  logic [AXIL_DATA_W-1:0] r_data_q;
-  logic [1:0]             r_resp_q;
-  logic                   ar_take;
-  logic                   r_done;
-  logic                   reg_rd;
+  logic              ar_full_q;
+  logic [ADDR_W-1:2] ar_addr_q;
+  logic              r_valid_q;
+  logic [DATA_W-1:0] r_data_q;
+  logic [1:0]        r_resp_q;
+  logic              ar_take;
+  logic              r_done;
+  logic              reg_rd;
 
   assign s_axil_arready_o = rst_ni && !ar_full_q;
   assign ar_take          = s_axil_arvalid_i && !ar_full_q;
@@ -146,7 +148,7 @@ module sps_axil_slave
     end else begin
       if (ar_take) begin
         ar_full_q <= 1'b1;
-        ar_addr_q <= s_axil_araddr_i[AXIL_ADDR_W-1:2];
+        ar_addr_q <= s_axil_araddr_i[ADDR_W-1:2];
       end
       if (reg_rd) begin
         r_valid_q <= 1'b1;
