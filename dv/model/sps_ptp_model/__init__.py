@@ -1,0 +1,7 @@
+# =============================================================================
+# __init__.py : reference model of the PTP core
+# =============================================================================
+
+from .match import Matcher, MatchConfig, PtpMessage, Sample, Stamp, port_identity
+from .plant import Grandmaster, Plant, Tod, delay_req
+from .servo import FreqUpdate, Servo, ServoConfig, Step
