@@ -1,0 +1,196 @@
+======================
+PTP core architecture
+======================
+
+1 Structure
+===========
+
+``sps_ptp_top`` is built from the units below. The ports stamp frames with
+the time that the clock hands them every cycle, the records unit queues the
+stamps for software, and the matcher and the servo close the loop from the
+slave port back to the clock. The behavior at the ports and registers is
+specified in the PTP core interface specification, and this document
+describes how the units produce it.
+
+The block diagram below shows the units and the signals between them.
+
+::
+
+   rx[p] --> rx_port[p] ---- record ---------------> records ---> record RAM ---> regs <==> AXI4-Lite
+                 |                                      ^   ^        (256)         |   |
+                 +---- Sync, Follow_Up, Delay_Resp --+  |   |                      |   +--> irq_o
+                       (slave port only)             |  |   |  ext records         |
+   tx_in[p] --> tx_port[p] --> tx_out[p]             |  |   +----------------+     | commands,
+                 |  (2 stages)                       v  |                    |     | configuration
+                 +---- record --------------------------+                    |     v
+                 +---- Delay_Req (slave port) ---> match --> sample --> servo --> step, freq --> clock
+                                                                                                |
+   ext_event_i --> sps_sync ----------------------------------------------------------------> clock
+                                                                                                |
+        time of the next cycle to every port, epoch to match and servo, sys time to servo <-----+
+        pps_o, perout_o, ptp_time_o, ptp_step_o, sys_time_o <------------------------------------+
+
+The units are modules with the prefix ``sps_ptp_``. No unit writes the state
+of another. The units and the state that each owns are listed below.
+
+========= =================================================== ==============================
+Unit      Function                                            Owns
+========= =================================================== ==============================
+clock     ToD, system time, effective increment, steps,       ToD, system time, epoch,
+          writes and the epoch, snapshot, PPS, periodic       frequency word, periodic
+          output, external event stamps                       target and remainder
+rx_port   Parses one receive tap, stamps event messages,      Parser state, frame fields
+          sends records and the slave port's messages
+tx_port   Inline transmit pipeline, stamps event messages,    Pipeline stages, frame fields
+          inserts one-step times, sends records and the
+          slave port's Delay_Req
+records   Source queues, round-robin arbiter, record queue    Source queues, record RAM
+match     Pairs Sync with Follow_Up and Delay_Req with        Waiting Sync, last sync
+          Delay_Resp, forms samples                           sample, waiting Delay_Req
+servo     Delay filter, offset, steps, PI, lock states,       Servo state, filter, integral,
+          holdover                                            waiting sample
+regs      AXI4-Lite slave, configuration, clock commands,     Registers, counters, status,
+          record readout, counters, interrupt                 record latch
+========= =================================================== ==============================
+
+The top instantiates P receive ports, P transmit ports and one of each
+other unit, releases the reset through the reset synchronizer wrapper and
+passes ``ext_event_i`` through the two-flop synchronizer wrapper. It routes
+the messages of the port in SLAVE_PORT to the matcher, so the matcher sees
+one receive message and one Delay_Req per cycle at most.
+
+2 Signals between units
+=======================
+
+The signals between units are listed below. Every transfer is a one-cycle
+valid pulse, always accepted, because no unit can stall a port.
+
+================= ==================== ========================== ==========================
+Signal            Type                 From, to                   Rate
+================= ==================== ========================== ==========================
+Time of the next  ptp_time_t           clock to every port        Every cycle
+cycle
+Time and epoch    ptp_time_t           clock to match, servo,     Every cycle
+                                       regs
+System time       80 or 64 bits        clock to servo, regs       Every cycle
+Record            ptp_record_t         ports and clock to         At most one per source
+                                       records                    per frame or event
+Message           ptp_msg_t            slave rx_port and tx_port  At most one of each per
+                                       to match                   cycle
+Sample            ptp_sample_t         match to servo             At most one per cycle
+Step, frequency   ptp_step_t,          servo to clock             At most one of each per
+                  ptp_freq_t                                      sample
+Clock command     ptp_clock_cmd_t      regs to clock              One per CLOCK_CMD write
+Clear             pulse                regs to match and servo    One per identity write
+Record head, pop  ptp_record_t         records to regs            One pop per word 0 read
+Configuration     cfg structs          regs to every unit         Levels
+Counter events    pulse structs        every unit to regs         Every cycle
+================= ==================== ========================== ==========================
+
+3 Clock
+=======
+
+The clock keeps the ToD one cycle ahead. Its register holds the time of the
+next cycle, which it sends to the ports, and a second register holds the
+time of the current cycle. A port adds its own latency correction to the
+time of the next cycle and registers the sum, so it holds the corrected time
+of the current cycle without an adder in the path of its stamp.
+
+A ToD update at 480 MHz cannot add the fraction, add the nanoseconds and
+compare the result with 10^9 in series. The clock forms the nanosecond sums
+with and without the rollover in parallel, for each possible carry out of
+the fraction, and selects one with the compare of that cycle's own sum. A
+step is held normalized, with nanoseconds in [0, 10^9), and is added in the
+same cycle as the increment, so the selection covers it. This is why a step
+takes effect on the cycle after the one that applies it and why no
+rollover is decided a cycle ahead, which breaks next to a step.
+
+The system time is kept with 32 fraction bits and adds the same effective
+increment. The frequency word is clamped once when it changes, and the
+increment is registered, so its add stays off the ToD path. The periodic
+output keeps its target and its remainder of the num/den fraction in the
+clock, and compares the target with the time of the next cycle so that the
+edge is registered in the cycle of the match.
+
+4 Ports
+=======
+
+4.1 Receive port
+----------------
+
+Every field that the core uses lies in the first two beats. The parser
+registers the first beat and decodes the second when it arrives, with the
+IPv4 header checksum added over two stages. The timestamp of the first beat
+is captured in the cycle of that beat and carried with the fields until the
+last beat, when the MAC error flag is known and the record and the message
+leave. A frame longer than two beats leaves the parser idle until its last
+beat, so a port never needs more than one frame of state.
+
+4.2 Transmit port
+-----------------
+
+The transmit path is a two-stage pipeline whose stages move together while
+the MAC's ``tready`` is high, and the input ``tready`` is the output
+``tready``. The first stage decodes the first beat, so the UDP checksum can
+be cleared before that beat reaches the output. The egress time is that of
+the cycle in which the first beat is taken at the output, and the second
+beat, which holds the originTimestamp, is in the first stage in that cycle.
+The path writes the time into the second beat as it moves to the output
+stage. Nothing of the first beat depends on the egress time, so its data
+stays stable while it waits for ``tready``.
+
+After reset the output stage starts with the abort beat and the input drops
+beats up to the first ``tlast``, which keeps the two-cycle latency uniform.
+
+5 Records
+=========
+
+Each source has a queue of four records in flops, so that an event message
+on every port in one cycle is kept. A round-robin arbiter moves one record
+per cycle from the source queues into the record queue, a 1R1W RAM of 256
+records behind the RAM wrapper. The registers hold the head record in a
+latch, so the eight words of one record are read without a lock.
+
+6 Matcher and servo
+===================
+
+The matcher sees at most one receive message and one Delay_Req per cycle. It
+forms each difference of PTP times as signed seconds and nanoseconds, and
+converts only near differences to 48.16 by adding one of a few constant
+multiples of 10^9, so no multiply is needed. Its differences are pipelined
+over a few cycles, which is harmless because slave port messages arrive far
+apart.
+
+The servo takes at most one sample per 64 cycles and processes it as a
+fixed sequence of steps within that budget. The 16 × 64-bit products of the
+PI update are formed from partial products over several cycles, and every
+division is a shift. Each result carries the epoch of its sample, and the
+clock compares it with the current epoch in the cycle in which it applies
+the result, so a step or write in between drops it.
+
+7 Memories
+==========
+
+The memories are listed below. Arrays above 4,096 bits map to SRAM macros.
+
+=========================================== ================================= ==============
+Memory                                      Size                              Ports
+=========================================== ================================= ==============
+Record queue                                256 × 207 bits                    1R1W
+Source queues                               (2P + 2) × 4 × 207 bits           flops
+Record latch                                207 bits                          flops
+Counters                                    (13P + 19) × 32 bits              flops
+=========================================== ================================= ==============
+
+8 Clock, reset and timing
+=========================
+
+The core has one clock, ``clk_i``, at 480 MHz, and one reset released
+through a three-stage synchronizer. Control state is reset, so the core
+leaves reset with the ToD, the system time and the servo at zero and needs
+no initialization of its memories before use. A 32-bit add takes about
+1.1 ns at the slow corner, so the 64-bit servo arithmetic, the 48-bit
+seconds differences and the IPv4 header checksum take several stages. The
+time paths that must close in one cycle are the ToD and system time adds,
+which is why the ToD sums are formed in parallel and the latency corrections
+are added to the registered time of the next cycle.

@@ -1,0 +1,117 @@
+=======================
+PTP core design review
+=======================
+
+The architecture of the PTP core was reviewed before design work began, by
+reviewers who had no part in it and read only the requirements and the
+architecture. They worked concrete cases through it step by step, among them
+operations that meet on the same state, errors, resets in mid-operation and
+changes of mode, and they recomputed its budgets. Each fault below was shown
+with a failing case, and the architecture was changed. The fixes are
+specified in the PTP core interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 9 34 12
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - First lock at +100 ppm with a 1 µs path and a Delay_Req 30 ms after
+       its Sync. The PI waited for the delay filter, but the drift made every
+       delay sample about −0.5 µs, so all were rejected, the offset grew by
+       6.25 µs per Sync and the clock stepped every few samples without end.
+       At −100 ppm the filter loaded 1.5 µs high and the clock locked 1.5 µs
+       off.
+     - High
+     - The PI runs from the first sample after a step, with a configured
+       initial delay until the filter loads. Negative delay samples are
+       clamped to zero outside LOCKED.
+     - No test yet
+   * - P2
+     - After the first step the ToD lies one path delay behind. At the
+       largest clamp (2^-8 ns per cycle) slewing 1 µs takes 256,000 cycles,
+       so the whole-core lock target could not be met in a simulation of CI
+       length, and the default gains for 1/16 s are 5,000 times too weak at
+       a compressed Sync interval.
+     - High
+     - The first offset formed with the filter is stepped out when it
+       exceeds the lock threshold. The whole-core target states its
+       compressed Sync interval (2,048 cycles) and gains scaled for it.
+     - No test yet
+   * - P3
+     - Locked to grandmaster A, the parent changes to B, 37 s away, with
+       steps in lock disabled. Every sample is far, far samples could step
+       only in UNLOCKED, and no transition led back there, so the clock
+       stayed 37 s off while it reported LOCKING. The old delay filter also
+       rejected the new path as outliers.
+     - High
+     - A far sample, or eight offsets in a row beyond the step threshold,
+       returns the servo to UNLOCKED. A write of the slave port, the domain
+       or a port identity clears the matcher and the filter.
+     - No test yet
+   * - P4
+     - The servo takes a sample with an offset of +0.6 s in cycle 1000,
+       software sets the ToD in cycle 1004, and the servo's step lands in
+       cycle 1008 and leaves the ToD 0.6 s wrong. Likewise a late PI result
+       overwrote a frequency word that software wrote after DISABLED.
+     - Medium
+     - Each servo step and frequency update carries the epoch of its sample
+       and is applied only if that epoch is current and the servo is
+       enabled.
+     - No test yet
+   * - P5
+     - The core is reset alone with a four-beat frame in flight. Beats 0 and
+       1 left, beat 2 was lost, and after release beat 3 passed as a new
+       frame, so the MAC sent a spliced frame with a valid FCS, and could
+       even have rewritten bytes of it as a one-step Sync.
+     - Medium
+     - After reset the transmit path drops its input up to the first
+       ``tlast`` and first sends one abort beat (``tlast`` and ``tuser``
+       high). The receive tap ignores beats up to the first ``tlast``.
+     - No test yet
+   * - P6
+     - A system time kept in 48.16 adds 136,533 units per cycle for
+       2.0833333 ns and runs 2.4 ppm slow against the ToD, 0.21 s per day,
+       and frequency changes under 7.3 ppm never reach it.
+     - Medium
+     - The system time is kept with 32 fraction bits, and the output is its
+       truncation.
+     - No test yet
+   * - P7
+     - The integer part of the system time wraps after 2^48 ns (78 hours),
+       so a non-decreasing property fails at the wrap and an unbounded proof
+       finds it. A holdover timeout that straddles the wrap fired at once or
+       never.
+     - Medium
+     - The property is an advance by the increment modulo 2^64, and the
+       holdover timeout is a modular difference.
+     - No test yet
+   * - P8
+     - A rollover decided one cycle ahead breaks after a step. With
+       ns(c) = 5 × 10^8, a step lands ns(c + 1) = 999,999,999, and ns(c + 2)
+       exceeds 10^9, which drops the PPS edge and a second.
+     - Medium
+     - Steps are normalized to a nanosecond part in [0, 10^9). The cycle
+       that applies a step adds the increment and the step together and
+       decides the rollover from its own sums.
+     - No test yet
+   * - P9
+     - Latency corrections in the 48.16 format of the correction field can
+       reach 1.4 × 10^14 ns, and adding one to a timestamp in seconds and
+       nanoseconds then needs a divide.
+     - Medium
+     - Latency corrections are signed 24.16, so one carry into the seconds
+       suffices.
+     - No test yet
+   * - P10
+     - A period of 1001/30000 s with a 32-bit fraction of a nanosecond is
+       not exact, because 2/3 × 2^32 is not whole, so the periodic output
+       drifts by 7.8 × 10^-11 ns per period.
+     - Low
+     - The period is whole nanoseconds plus num/den with an exact remainder
+       accumulator.
+     - No test yet
