@@ -37,6 +37,7 @@ module sps_axil_slave #(
   output logic [DATA_W-1:0] reg_wr_data_o,
   output logic [STRB_W-1:0] reg_wr_strb_o,
   input  logic              reg_wr_error_i,
+  output logic              reg_rd_o,
   output logic [ADDR_W-1:2] reg_rd_addr_o,
   input  logic [DATA_W-1:0] reg_rd_data_i,
   input  logic              reg_rd_error_i
@@ -136,6 +137,7 @@ module sps_axil_slave #(
   assign ar_take          = s_axil_arvalid_i && !ar_full_q;
   assign r_done           = r_valid_q && s_axil_rready_i;
   assign reg_rd           = ar_full_q && !r_valid_q;
+  assign reg_rd_o         = reg_rd;
   assign reg_rd_addr_o    = ar_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -118,6 +118,10 @@ module sps_regs
     .reg_wr_data_o    (reg_wr_data),
     .reg_wr_strb_o    (reg_wr_strb),
     .reg_wr_error_i   (reg_wr_error),
+    // Reads have no side effects here
+    /* verilator lint_off PINCONNECTEMPTY */
+    .reg_rd_o         (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .reg_rd_addr_o    (reg_rd_addr),
     .reg_rd_data_i    (reg_rd_data),
     .reg_rd_error_i   (reg_rd_error)
