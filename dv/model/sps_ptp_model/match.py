@@ -2,7 +2,7 @@
 # match.py : slave port message matcher, bit exact
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 NS_PER_SEC = 1_000_000_000
 SEC_W = 48

@@ -96,8 +96,9 @@ class Plant:
     frequency word clamped to +-min(freq_max, 2^24), in 2^-32 ns.
 
     A change made in cycle c (write_freq, set_tod, step_tod, servo_step, servo_freq, ...)
-    acts on the add of cycle c, so ToD(c + 1) = ToD(c) + increment + step, and the epoch
-    of cycle c + 1 counts it. Servo results are applied only if their epoch is the epoch
+    is registered at the end of cycle c: ToD(c + 1) = ToD(c) + increment(c) + step, the
+    epoch of cycle c + 1 counts the step, and a new frequency word or nominal increment
+    acts from the add of cycle c + 1. A SET gives ToD(c + 1) = value. Servo results are applied only if their epoch is the epoch
     of cycle c and the servo is enabled, else result_stale is counted; a software set or
     step in the same cycle overrides a servo step (step_overridden). Changes are made in
     non-decreasing cycle order; reads are allowed at any cycle.
@@ -116,12 +117,19 @@ class Plant:
         self.starts = [0]
         self.pending_cycle = None
         self.pending = Changes()
-        self.counters = {"servo_step_applied": 0, "servo_freq_applied": 0, "result_stale": 0,
-                         "step_overridden": 0, "sw_steps": 0}
+        self._counters = {"servo_step_applied": 0, "servo_freq_applied": 0, "result_stale": 0,
+                          "step_overridden": 0, "sw_steps": 0}
 
     # =========================================================================
     # Reads
     # =========================================================================
+
+    @property
+    def counters(self):
+        """Clock counts; reading them closes the cycle of the last change."""
+        if self.pending_cycle is not None:
+            self._commit()
+        return dict(self._counters)
 
     def _index(self, cycle):
         if self.pending_cycle is not None and cycle > self.pending_cycle:
@@ -257,19 +265,19 @@ class Plant:
         step_units = 0
         if changes.servo_step is not None:
             if changes.servo_step.epoch != epoch or not enable:
-                self.counters["result_stale"] += 1
+                self._counters["result_stale"] += 1
             elif changes.software is not None:
-                self.counters["step_overridden"] += 1
+                self._counters["step_overridden"] += 1
             else:
                 step_units = changes.servo_step.units
                 epoch = wrap(epoch + 1, EPOCH_W)
-                self.counters["servo_step_applied"] += 1
+                self._counters["servo_step_applied"] += 1
         if changes.servo_freq is not None:
             if changes.servo_freq.epoch != base.epoch or not enable:
-                self.counters["result_stale"] += 1
+                self._counters["result_stale"] += 1
             else:
                 freq_word = signed(changes.servo_freq.word, FREQ_W)
-                self.counters["servo_freq_applied"] += 1
+                self._counters["servo_freq_applied"] += 1
 
         # Software writes
         if changes.freq is not None:
@@ -278,15 +286,15 @@ class Plant:
         freq_max = base.freq_max if changes.freq_max is None else changes.freq_max
         if changes.servo_enable is not None:
             enable = changes.servo_enable
-        increment = effective_increment(nominal, freq_word, freq_max)
-        next_tod = tod + increment + step_units
+        next_tod = tod + base.increment + step_units
         if changes.software is not None:
             kind, value = changes.software
             next_tod = value if kind == "set" else next_tod + value
             epoch = wrap(base.epoch + 1, EPOCH_W)
-            self.counters["sw_steps"] += 1
+            self._counters["sw_steps"] += 1
 
-        segment = Segment(cycle + 1, next_tod, sys + increment, increment, epoch, freq_word,
+        increment = effective_increment(nominal, freq_word, freq_max)
+        segment = Segment(cycle + 1, next_tod, sys + base.increment, increment, epoch, freq_word,
                           nominal, freq_max, enable)
         self.segments.append(segment)
         self.starts.append(cycle + 1)
