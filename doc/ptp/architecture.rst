@@ -90,27 +90,32 @@ Counter events    pulse structs        every unit to regs         Every cycle
 3 Clock
 =======
 
-The clock keeps the ToD one cycle ahead. Its register holds the time of the
-next cycle, which it sends to the ports, and a second register holds the
-time of the current cycle. A port adds its own latency correction to the
+The clock keeps the ToD one cycle ahead. Its count register holds the time
+of the next cycle, which it sends to the ports, and a second register holds
+the time of the current cycle. A port adds its own latency correction to the
 time of the next cycle and registers the sum, so it holds the corrected time
-of the current cycle without an adder in the path of its stamp.
+of the current cycle without a long adder in the path of its stamp.
 
-A ToD update at 480 MHz cannot add the fraction, add the nanoseconds and
-compare the result with 10^9 in series. The clock forms the nanosecond sums
-with and without the rollover in parallel, for each possible carry out of
-the fraction, and selects one with the compare of that cycle's own sum. A
-step is held normalized, with nanoseconds in [0, 10^9), and is added in the
-same cycle as the increment, so the selection covers it. This is why a step
-takes effect on the cycle after the one that applies it and why no
-rollover is decided a cycle ahead, which breaks next to a step.
+A command passes three registered stages before it shows in the ToD. The
+acceptance stage checks the epoch of a servo result against the epoch that
+counts every SET and STEP already accepted, including those still on their
+way, and gives software precedence. The addend stage adds the step to the
+increment and normalizes the sum to nanoseconds below 10^9, or takes the set
+value alone. The count stage adds the addend to the ToD. A ToD update at
+480 MHz cannot add the fraction, add the nanoseconds and compare the result
+with 10^9 in series, so each ns adder forms the sums with and without the
+rollover and for either carry out of the fraction side by side, and the
+carry and the compare only select. Both stages decide the rollover from
+their own sums, so a step next to a second never leaves the nanoseconds at
+10^9 or above, which a rollover decided a cycle ahead would.
 
-The system time is kept with 32 fraction bits and adds the same effective
-increment. The frequency word is clamped once when it changes, and the
-increment is registered, so its add stays off the ToD path. The periodic
-output keeps its target and its remainder of the num/den fraction in the
-clock, and compares the target with the time of the next cycle so that the
-edge is registered in the cycle of the match.
+The system time is kept with 32 fraction bits and adds the same registered
+increment. The frequency word is stored as written and clamped on its way
+into the registered increment, so a change of FREQ_MAX acts on it. The
+periodic output keeps its target, the following target and the remainder of
+the num/den fraction, and compares the target with the time of the next
+cycle, so the edge is registered in the cycle of the match. A SET or STEP on
+its way holds the comparison off until the ToD shows it.
 
 4 Ports
 =======

@@ -635,28 +635,32 @@ first beat, in either direction.
 4.4 Clock commands
 ------------------
 
-A write to CLOCK_CMD issues one command to the clock. The commands are
-listed below. The command is applied in one cycle a, and Section 7 defines
-its effect from that cycle on.
+A write to CLOCK_CMD issues one command to the clock. The command reaches
+the clock in the command cycle k, which is the cycle in which
+``s_axil_bvalid_o`` of the write rises. Servo results reach the clock in a
+command cycle of their own (Section 12.9). The commands are listed below
+with their effect.
 
 =========== ================================================================
 Command     Action
 =========== ================================================================
-0 SET       ToD(a + 1) = (CLOCK_SEC, CLOCK_NS, CLOCK_FRAC). The epoch is
+0 SET       ToD(k + 4) = (CLOCK_SEC, CLOCK_NS, CLOCK_FRAC). The epoch is
             incremented.
-1 STEP      ToD(a + 1) = ToD(a) + increment + step, where the step is CLOCK_SEC
-            read as signed 48-bit seconds plus CLOCK_NS and CLOCK_FRAC
-            (Section 7.3). The epoch is incremented.
-2 FREQ      The frequency word becomes FREQ from cycle a + 1. Applied only
-            while the servo is DISABLED, and ignored otherwise.
-3 SNAPSHOT  SNAP_SEC, SNAP_NS and SNAP_FRAC take ToD(a) and SNAP_SYS takes
-            the system time of cycle a.
+1 STEP      ToD(k + 4) = ToD(k + 3) + inc(k + 3) + step, where the step is
+            CLOCK_SEC read as signed 48-bit seconds, plus CLOCK_NS and
+            CLOCK_FRAC (Section 7.3). The epoch is incremented.
+2 FREQ      The frequency word W becomes FREQ, and inc(k + 4) is the first
+            increment that uses it.
+3 SNAPSHOT  SNAP_SEC, SNAP_NS and SNAP_FRAC take ToD(k + 1), and SNAP_SYS
+            takes the system time of cycle k + 1.
 =========== ================================================================
 
-A SET or STEP whose CLOCK_NS is 10^9 or more is ignored. A snapshot is the
-way to read the ToD and the system time of one cycle together, and so to
-learn their offset. A STEP by −1.5 ns, for example, is written as seconds
-0xFFFF_FFFFFFFF, nanoseconds 999,999,998 and fraction 0x80000000.
+A SET or STEP is therefore applied in cycle a = k + 3 in the terms of
+Section 7.3. A CLOCK_NS of 10^9 or more (up to 2^30 − 1) is taken as that
+many nanoseconds and carries one second. A STEP by −1.5 ns, for example, is
+written as seconds 0xFFFF_FFFFFFFF, nanoseconds 999,999,998 and fraction
+0x80000000. A snapshot is the way to read the ToD and the system time of one
+cycle together, and so to learn their offset.
 
 5 Counters
 ==========
@@ -736,49 +740,53 @@ Bit Name             Set when
 7.1 Time of day
 ---------------
 
-The clock keeps the ToD, the system time and the epoch, and it changes them
-only at the end of a cycle. The effective increment of cycle c is
+The clock keeps the ToD, the system time and the epoch. The effective
+increment of cycle c is
 
     inc(c) = NOMINAL_INC + F(c)
 
-in units of 2^-32 ns, where F(c) is the frequency word of cycle c after its
-clamp (Section 7.2). The ToD of the next cycle is
+in units of 2^-32 ns, where F(c) is the frequency word in effect for cycle c
+after its clamp (Section 7.2). The sum is saturated to the 8.32 range, which
+only a nominal increment within 2^24 units of either end can reach. The ToD
+of the next cycle is
 
     ToD(c + 1) = ToD(c) + inc(c) + step(c)
 
 where step(c) is the step applied in cycle c, or zero. The sum is exact and
 is normalized so that the nanoseconds lie in [0, 10^9) and the fraction in
 [0, 2^32), and the seconds are taken modulo 2^48. A SET applied in cycle c
-replaces the sum, ToD(c + 1) being the value written. The rollover into the
+replaces the sum, and ToD(c + 1) is the value written. The rollover into the
 seconds is decided from each cycle's own sum, so the nanoseconds stay below
 10^9 whatever the step.
 
 Software must keep NOMINAL_INC above FREQ_MAX, so the effective increment
 stays positive. NOMINAL_INC is 2 + 0x15555555 / 2^32 ns at reset, which is
-2.0833333330 ns.
+2.0833333330 ns. A write of NOMINAL_INC acts on inc(c) from the fourth cycle
+after its command cycle, as a FREQ command does.
 
 7.2 Frequency word
 ------------------
 
-The frequency word W is written by a FREQ command while the servo is
-DISABLED and by each frequency update of the servo that the clock applies
-(Section 12.9). The clock clamps it in every cycle:
+The frequency word W is written by a FREQ command and by each frequency
+update of the servo that the clock applies (Section 12.9). The clock keeps
+W as written and clamps it for each increment,
 
     F(c) = min(max(W, −M), M), with M = min(FREQ_MAX, 2^24)
 
-so a change of FREQ_MAX acts at once on the stored word. One unit of the
-word is 2^-32 ns per cycle, 0.11 ppb at 480 MHz, and 2^24 units are 0.19 %.
-A word applied in cycle a acts from inc(a + 1) on.
+so a change of FREQ_MAX acts on the stored word. One unit of the word is
+2^-32 ns per cycle, 0.11 ppb at 480 MHz, and 2^24 units are 0.19 %. A word
+that reaches the clock in cycle k is used from inc(k + 4) on.
 
 7.3 Steps, writes and the epoch
 -------------------------------
 
-A step is a signed time held normalized as seconds (48 bits, two's
-complement), nanoseconds in [0, 10^9) and a fraction in 2^-32 ns, so its
-value is sec + (ns + frac / 2^32) / 10^9 seconds. Software steps the ToD
-with the STEP command, and the servo sends steps of the same form. A SET or
-STEP applied in cycle a takes effect from cycle a + 1. The timestamps,
-insertions and matches of cycle a use ToD(a) and E(a).
+A step is a signed time held as seconds (48 bits, two's complement),
+nanoseconds and a fraction in 2^-32 ns, so its value is
+sec + (ns + frac / 2^32) / 10^9 seconds. Software steps the ToD with the
+STEP command, and the servo sends steps of the same form. A SET or STEP
+applied in cycle a takes effect from cycle a + 1, and the timestamps,
+insertions and matches of cycle a use ToD(a) and E(a). A SET or STEP that
+reaches the clock in cycle k is applied in cycle a = k + 3.
 
 Every applied SET and STEP, from software or from the servo, increments the
 epoch modulo 16, so E(a + 1) = E(a) + 1. A FREQ command and a frequency
@@ -807,11 +815,11 @@ bits inside avoids the 2.4 ppm error that a 48.16 counter would make at
 7.5 PPS
 -------
 
-``pps_o`` rises in the cycle c in which the ToD's own increment has carried
+``pps_o`` rises in each cycle c in which the ToD's own increment has carried
 into the seconds, that is when ToD(c) has a larger second than ToD(c − 1)
 and no SET or STEP was applied in cycle c − 1. It stays high for PPS_WIDTH
 cycles, c to c + PPS_WIDTH − 1. A SET or STEP that crosses a second makes no
-edge. A PPS_WIDTH of 0 disables the pulse. The reset value, 48,000 cycles, is
+edge. A PPS_WIDTH of 0 makes no pulse. The reset value, 48,000 cycles, is
 100 µs.
 
 7.6 Periodic output
@@ -819,26 +827,37 @@ edge. A PPS_WIDTH of 0 disables the pulse. The reset value, 48,000 cycles, is
 
 The periodic output fires at a target time and then advances the target by
 a period of PEROUT_PERIOD_NS + NUM / DEN ns. A write of PEROUT_CTRL with ARM
-set loads the target from PEROUT_SEC and PEROUT_NS, with a remainder of zero,
-and sets ARMED. While ARMED, the output fires in each cycle c in which the
-seconds and nanoseconds of ToD(c) are at or beyond those of the target. It
-then raises ``perout_o`` for PEROUT_WIDTH cycles, c to c + PEROUT_WIDTH − 1,
+set, whose command cycle is k, captures PEROUT_SEC, PEROUT_NS, the period and
+PEROUT_WIDTH, loads the target with a remainder of zero and sets ARMED from
+cycle k + 2. A start PEROUT_NS of 10^9 or more carries one second. The
+registers can then be changed without effect until the next ARM.
+
+While ARMED, the output fires for each cycle c, from c = k + 3 on, in which
+ToD(c) is at or beyond the target. The comparison is exact, with the
+target's fraction of a nanosecond being remainder / DEN. A firing raises
+``perout_o`` in cycle c for PEROUT_WIDTH cycles, c to c + PEROUT_WIDTH − 1,
 sets IRQ_STATUS bit PEROUT_FIRED and advances the target as follows:
 
-1. ns = ns + PEROUT_PERIOD_NS, and remainder = remainder + NUM.
-2. If remainder ≥ DEN, then remainder = remainder − DEN and ns = ns + 1.
-3. The result is normalized to ns in [0, 10^9), carrying into the seconds.
+1. remainder = remainder + NUM. If the result is DEN or more, DEN is
+   subtracted and one nanosecond is carried.
+2. ns = ns + period ns + carry, and sec = sec + period seconds, normalized to
+   ns in [0, 10^9), where the period seconds and period ns are
+   PEROUT_PERIOD_NS split at multiples of 10^9.
 
 The fraction is kept exactly in the remainder, so a frame period of
-1001/30000 s (PERIOD_NS 33,366,666, NUM 2, DEN 3) keeps no drift. NUM must be
-below DEN, or both zero. A write with DISARM set clears ARMED. The period
-must be longer than PEROUT_WIDTH cycles. Software changes the other
-periodic output registers only while ARMED is clear.
+1001/30000 s (PERIOD_NS 33,366,666, NUM 2, DEN 3) keeps no drift. When NUM is
+not below DEN, the fraction is taken as zero. A firing while ``perout_o`` is
+high restarts its width, and a target still in the past after an advance
+fires again in the next cycle. A PEROUT_WIDTH of 0 makes no pulse, but the
+output still fires.
 
-A SET or STEP applied in cycle a disarms the output from cycle a + 1 and
-sets PEROUT_DISARMED, because the target may then lie far in the past or the
-future. The match of cycle a itself uses ToD(a), and a pulse already under
-way completes its width. Software re-arms the output.
+A write with DISARM set, with command cycle k, clears ARMED, and no firing
+occurs for ToD(c) with c ≥ k + 2. A SET or STEP that reaches the clock in
+cycle k disarms the output the same way and sets PEROUT_DISARMED, because the
+target may then lie far in the past or the future. A pulse already under way
+completes its width. Software re-arms the output. An ARM in the same command
+cycle as a SET or STEP wins, and the output then fires only against the
+stepped ToD.
 
 7.7 External events
 -------------------
@@ -846,7 +865,8 @@ way completes its width. Software re-arms the output.
 Each external event input passes a two-flop synchronizer. An event of input
 n is the first cycle c in which the synchronizer output is high after a cycle
 in which it was low. For an input that rises in cycle c_in, synchronous to
-``clk_i``, c is c_in + 2. An event on an input whose ENABLE bit in EXT_CTRL is
+``clk_i``, c is c_in + 2. The record enters its source queue in cycle
+c + 2. An event on an input whose ENABLE bit in EXT_CTRL is
 set makes a record with source EXT, index n and the timestamp of cycle c
 with the correction −EXT_CORRn, so the correction is subtracted. The record
 carries messageType 0, domainNumber 0, sourcePortIdentity 0 and, as
@@ -1320,13 +1340,15 @@ word W (the one software wrote) and sets lock_run = beyond_run = 0.
 12.9 Results at the clock
 -------------------------
 
-Each servo step and frequency update carries the epoch of its sample. The
-clock applies it only when that epoch equals the current epoch and the servo
-is enabled. Otherwise the result is dropped and counted in RESULT_STALE. A
-servo result in flight therefore never lands after a software SET or STEP
-or after the servo has been disabled. A servo step applied by the clock
-increments the epoch like a software step. The results of a sample reach the
-clock within the 64 cycles in which the servo processes it.
+Each servo step and frequency update carries the epoch of its sample. A
+result that reaches the clock in cycle k is judged against the epoch as it
+stands after every SET and STEP that reached the clock before cycle k, which
+is E(k + 3). It is applied only when its epoch equals that value and
+SERVO_CTRL.ENABLE is set. Otherwise it is dropped and counted in
+RESULT_STALE. A servo result in flight therefore never lands after a
+software SET or STEP, or after the servo has been disabled. An applied servo
+step is applied in cycle k + 3 and increments the epoch like a software
+step, and an applied frequency update is used from inc(k + 4) on.
 
 12.10 Default gains
 -------------------
@@ -1355,16 +1377,19 @@ or resource, or states that their order is free.
 
    * - Requests
      - Outcome
-   * - A software SET or STEP and a servo step applied in the same cycle
+   * - A software SET or STEP and a servo step that reach the clock in the
+       same cycle
      - The software command is applied. The servo step is dropped and
-       counted in STEP_OVERRIDDEN.
-   * - A software SET or STEP and a servo frequency update in the same
-       cycle
+       counted in STEP_OVERRIDDEN, or in RESULT_STALE when its epoch was
+       already old.
+   * - A software SET or STEP and a servo frequency update that reach the
+       clock in the same cycle
      - Both are applied, because the update's epoch is still current in that
-       cycle. Later results of that sample's epoch are dropped.
-   * - A software FREQ and a servo frequency update in the same cycle
-     - FREQ applies only while DISABLED, when servo results are dropped, so
-       the software word is applied.
+       cycle. Later results of that epoch are dropped.
+   * - A software FREQ and a servo frequency update that reach the clock in
+       the same cycle
+     - The software word is applied. The servo update is dropped and counted
+       in RESULT_STALE.
    * - A step or write and a timestamp in the same cycle
      - The timestamp uses the ToD and the epoch before the step. From the next
        cycle on, timestamps carry the new ToD and epoch.
@@ -1388,10 +1413,10 @@ or resource, or states that their order is free.
    * - A read of RECORD_WORD0 and a record entering an empty queue in the
        same cycle
      - Either outcome is allowed. The read returns the record or VALID clear.
-   * - The periodic output's target and a step or write in the same cycle
-     - The match uses the ToD before the step. The output is disarmed from
-       the next cycle and PEROUT_DISARMED is set. A pulse already under way
-       completes its width.
+   * - The periodic output and a SET or STEP
+     - The output is disarmed before the new ToD takes effect (Section 7.6)
+       and PEROUT_DISARMED is set. A pulse already under way completes its
+       width. An ARM in the same command cycle as the SET or STEP wins.
    * - A write to a counter and an increment of it in the same cycle
      - The counter is cleared and the increment of that cycle is counted,
        so the counter reads 1.
