@@ -120,32 +120,50 @@ its way holds the comparison off until the ToD shows it.
 4 Ports
 =======
 
-4.1 Receive port
-----------------
+4.1 Parser
+----------
 
-Every field that the core uses lies in the first two beats. The parser
-registers the first beat and decodes the second when it arrives, with the
-IPv4 header checksum added over two stages. The timestamp of the first beat
-is captured in the cycle of that beat and carried with the fields until the
-last beat, when the MAC error flag is known and the record and the message
-leave. A frame longer than two beats leaves the parser idle until its last
-beat, so a port never needs more than one frame of state.
+Every field that the core uses lies in the first two beats, so the parser
+captures the first beat from byte 12 on and the first 36 bytes of the
+second, with the stamp and the port configuration of the first beat. It
+decides nothing until the last beat, when the MAC error flag and the frame
+length are known. The stage after the last beat selects the header
+positions, with and without a VLAN tag, and forms the IPv4 header sum at
+both positions, so the tag test is not in series with the sum. The next
+stage checks the lengths and gives one verdict, and the results leave three
+cycles after the last beat. A frame longer than two beats leaves the
+capture registers idle until its last beat, so one frame of state is
+enough. The receive port and the transmit port use the same parser, the
+transmit port without the length and checksum checks.
 
-4.2 Transmit port
+4.2 Stamps
+----------
+
+Each port adds its latency correction to the time of the next cycle in two
+halves of 24 bits. The low half and the three candidates of the high half
+(plain, plus one second and less one second) are registered in the cycle
+before, and the stamp of the current cycle is a select after one 24-bit
+add. A correction below 2^23 ns in magnitude needs one carry or borrow of a
+second at most.
+
+4.3 Transmit port
 -----------------
 
-The transmit path is a two-stage pipeline whose stages move together while
-the MAC's ``tready`` is high, and the input ``tready`` is the output
-``tready``. The first stage decodes the first beat, so the UDP checksum can
-be cleared before that beat reaches the output. The egress time is that of
-the cycle in which the first beat is taken at the output, and the second
-beat, which holds the originTimestamp, is in the first stage in that cycle.
-The path writes the time into the second beat as it moves to the output
-stage. Nothing of the first beat depends on the egress time, so its data
-stays stable while it waits for ``tready``.
+The transmit path is an output register, a middle stage and a skid
+register. Its input ``tready`` is the MAC's ``tready`` of the cycle before,
+which keeps the long ``tready`` path out of the port logic's timing, and the
+skid register holds the one beat that arrives in the cycle after a stall
+begins. The one-step decision is made on the first beat in the middle
+stage, so the UDP checksum is cleared as that beat moves into the output
+register. The egress time is latched when the first beat is taken at the
+output, at or before the cycle in which the second beat moves into the
+output register, and the second beat takes the originTimestamp as it moves.
+Nothing of the first beat depends on the egress time, so its data stays
+stable while it waits for ``tready``. The parser of the transmit port taps
+the transfers at the output, so the records see the frame as it left.
 
-After reset the output stage starts with the abort beat and the input drops
-beats up to the first ``tlast``, which keeps the two-cycle latency uniform.
+After reset the output register starts with the abort beat and the input
+drops beats up to the first ``tlast``.
 
 5 Records
 =========

@@ -77,10 +77,11 @@ The first frame after reset is ignored even when the line was idle.
 A transmit path may have cut a frame at its output, and the port logic may
 be in mid-frame at its input. After reset the path takes input beats and
 drops them up to and including the first beat with ``tlast`` high, and this
-frame is counted once in TX_RESET_DROP. The first beat at its output is one
-abort beat (``tdata`` zero, ``tkeep`` with bit 0 alone set, ``tlast`` and
-``tuser`` high). It is presented from the first cycle after reset and held
-until it is taken. The MAC ends a frame cut by the reset with it as an
+frame is counted once in TX_RESET_DROP. ``tx_in_axis_tready_o`` is low in
+the first cycle after reset and then follows Section 9.1. The first beat at
+the output is one abort beat (``tdata`` zero, ``tkeep`` with bit 0 alone
+set, ``tlast`` and ``tuser`` high). It is presented from the second cycle
+after reset and held until it is taken. The MAC ends a frame cut by the reset with it as an
 errored frame, so the remainder of an interrupted frame can never leave
 spliced to the start of another with a valid FCS. With the line idle the
 abort beat is a one-byte errored frame that the MAC discards, and a reset
@@ -881,16 +882,18 @@ makes no event until it has been low.
 8.1 PTP frames
 --------------
 
-The tap examines each frame of its port while RX_ENABLE is set. Let h be 18
-when the EtherType at frame bytes 12 and 13 is 0x8100, and 14 otherwise. The
-frame carries PTP over Ethernet when the EtherType at bytes h − 2 and h − 1
-is 0x88F7, with the PTP message at m = h. It carries PTP over UDP/IPv4 when
-that EtherType is 0x0800, the IPv4 protocol (byte h + 9) is 17 and the UDP
-destination port (bytes h + 22 and h + 23) is 319 or 320, with the PTP
-message at m = h + 28. Every other frame is not PTP, is passed over and is
-not counted. Multi-byte fields are big-endian.
+The tap examines every frame of its port. Let h be 18 when the EtherType at
+frame bytes 12 and 13 is 0x8100, and 14 otherwise. Multi-byte fields are
+big-endian, and bytes beyond the end of a frame read as zero. The frame is
+PTP over Ethernet when the EtherType at bytes h − 2 and h − 1 is 0x88F7,
+with the PTP message at m = h. It is PTP over UDP/IPv4 when that EtherType
+is 0x0800, the IP version (byte h, bits 7:4) is 4, the IPv4 protocol (byte
+h + 9) is 17 and the UDP destination port (bytes h + 22 and h + 23) is 319
+or 320, with the PTP message at m = h + 28. These positions assume an IHL
+of 5. Every other frame is not PTP and passes without a count, and so does
+every frame that starts while RX_ENABLE is clear.
 
-A PTP frame is ignored, for the first reason that applies in the order of
+A PTP frame is ignored for the first reason that applies, in the order of
 the table below, and counted in that reason's counter. A PTP frame to which
 none applies is accepted. It counts in RX_EVENT when its messageType is
 below 4 (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) and in RX_GENERAL
@@ -902,23 +905,24 @@ Row Counter          Condition
 1   RX_IGN_MAC_ERROR ``tuser`` is high on the last beat
 2   RX_IGN_TRANSPORT The frame's transport (ETHERNET or UDP_IPV4) is not
                      enabled on the port
-3   RX_IGN_HEADER    UDP/IPv4 only: the IP version is not 4, IHL is not 5,
-                     MF is set, the fragment offset is not zero, or the
-                     ones' complement sum of the ten 16-bit words of the
-                     header is not 0xFFFF
-4   RX_IGN_VERSION   versionPTP (bits 3:0 of byte m + 1) is not 2
-5   RX_IGN_SHORT     The frame ends before a length field says it must
-                     (see below)
+3   RX_IGN_HEADER    UDP/IPv4 only: IHL is not 5, MF is set, the fragment
+                     offset is not zero, or the ones' complement sum of the
+                     ten 16-bit words of the IPv4 header is not 0xFFFF
+4   RX_IGN_SHORT     The frame ends before a length field says it must, or
+                     messageLength is too small (see below)
+5   RX_IGN_VERSION   versionPTP (bits 3:0 of byte m + 1) is not 2
 === ================ =========================================================
 
 With F the number of bytes in the frame, TL the IPv4 total length, U the UDP
-length and L the PTP messageLength, a frame is short when F < m + L, when
-L is below the length of its messageType (44 bytes for Sync, Delay_Req and
-Follow_Up, 54 for Delay_Resp, Pdelay_Req, Pdelay_Resp and
-Pdelay_Resp_Follow_Up, 34 for the others), or, over UDP/IPv4, when
-F < h + TL, TL < 20 + U or U < 8 + L. Bytes beyond the end of a frame read
-as zero. The UDP checksum, the MAC addresses, the VLAN ID and the IPv4
-addresses are not checked.
+length and L the PTP messageLength, a frame is short when L is below the
+length of its messageType (44 bytes for Sync, Delay_Req and Follow_Up, 54
+for Delay_Resp, Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up, and 34
+for the others), when F < h + L over Ethernet, or when F < h + TL,
+TL < 20 + U or U < 8 + L over UDP/IPv4. The UDP checksum, the MAC and IPv4
+addresses, the VLAN ID and the minorVersionPTP are not checked.
+
+RX_ENABLE, ETHERNET, UDP_IPV4 and the ingress correction are taken for a
+frame in the cycle of its first beat.
 
 8.2 Fields
 ----------
@@ -954,9 +958,9 @@ that cycle. Each accepted event message sends a record with source RX, the
 port number as index, its messageType, domainNumber, sequenceId,
 sourcePortIdentity and receive timestamp. Each accepted Sync, Follow_Up and
 Delay_Resp of the port in SLAVE_PORT also goes to the matcher with its
-fields, its receive timestamp and its epoch. Records and messages leave the
-tap after the frame's last beat, once the MAC error flag is known. Ignored
-frames send nothing.
+fields, its receive timestamp and its epoch. The record, the message and the
+counter event of a frame leave the tap in the third cycle after its last
+beat, once the MAC error flag is known. Ignored frames send nothing.
 
 9 Transmit paths
 ================
@@ -964,38 +968,48 @@ frames send nothing.
 9.1 Stream and latency
 ----------------------
 
-The transmit path is a pipeline of two stages that moves in every cycle in
-which ``tx_out_axis_tready_i`` is high and holds in every other cycle.
-``tx_in_axis_tready_o`` equals ``tx_out_axis_tready_i`` outside reset, so
-the path never deasserts ``tready`` by itself. A beat taken at the input in
-a cycle in which ``tready`` is high is presented at the output after the
-second following cycle in which ``tready`` is high, and is taken there in
-that cycle. With ``tready`` always high, a beat taken in cycle c leaves in
-cycle c + 2, and cycles without a valid input beat pass through as cycles
-without a valid output beat. ``tdata``, ``tkeep``, ``tlast`` and ``tuser``
-of a beat are passed unchanged except for the one-step fields of Section 9.3.
-A beat presented at the output stays stable until it is taken.
+The transmit path holds at most three beats, in an output register, a
+middle stage and a skid register. ``tx_in_axis_tready_o`` in cycle c is
+``tx_out_axis_tready_i`` of cycle c − 1, so the path never deasserts
+``tready`` by itself, and the skid register takes the one beat that can
+arrive in the cycle after a stall begins. The output register is presented
+at the output. In each cycle in which it is empty or its beat is taken, the
+middle beat moves into it, and the skid beat, or else the input beat, moves
+into the middle stage. In any other cycle an input beat fills the middle
+stage when that is empty, and the skid register otherwise.
+
+A beat taken at the input in cycle c is therefore presented at the output
+in cycle c + 2 when the MAC holds ``tready`` high, and the path adds a
+latency of exactly two cycles. Beats leave in their input order, and a beat
+presented at the output stays stable until it is taken. ``tdata``,
+``tkeep``, ``tlast`` and ``tuser`` of a beat are passed unchanged except for
+the one-step fields of Section 9.3.
 
 9.2 PTP frames
 --------------
 
-A frame is PTP on the transmit path under the rules of Section 8.1, rows 2
-to 4, applied to its first two beats while TX_ENABLE is set, with no length
-check and no check of ``tuser``. An event message (messageType below 4) is
-stamped and counted in TX_EVENT. Frames that are not PTP event messages
-pass unchanged and are not counted.
+A frame on the transmit path is examined at the output under the rules of
+Section 8.1, with two differences. The IPv4 header checksum is not checked,
+and no length is checked. A frame whose last beat carries ``tuser`` is
+ignored, and so are the frames that rows 2, 3 and 5 of the table in Section
+8.1 reject. Ignored transmit frames are not counted. TX_ENABLE, ETHERNET,
+UDP_IPV4 and ONE_STEP are taken for a frame when its first beat moves into
+the output register.
 
-The egress time of a frame is the timestamp of the cycle t in which its
-first beat is taken at the output (``tvalid`` and ``tready`` high) with the
+An accepted event message (messageType below 4) counts in TX_EVENT. The
+egress time of a frame is the timestamp of the cycle t in which its first
+beat is taken at the output (``tvalid`` and ``tready`` high) with the
 port's egress correction, and with the epoch E(t).
 
 9.3 One-step Sync
 -----------------
 
-A Sync with twoStepFlag clear over UDP/IPv4 on a port with ONE_STEP set is
-a one-step Sync. The path overwrites the fields below and passes every other
-byte unchanged. The offsets are frame bytes for h = 14, and 4 more behind a
-VLAN tag.
+A frame is a one-step Sync when its first beat shows a Sync (messageType 0)
+with versionPTP 2 and twoStepFlag clear over UDP/IPv4, with IP version 4,
+IHL 5, MF clear and a fragment offset of zero, and its port has TX_ENABLE,
+UDP_IPV4 and ONE_STEP set. The path then overwrites the fields below and
+passes every other byte unchanged. The offsets are frame bytes for h = 14,
+and 4 more behind a VLAN tag.
 
 =========================== =========== =====================================
 Field                       Frame bytes Value
@@ -1005,27 +1019,30 @@ originTimestamp seconds     76 to 81    Seconds of the egress time (48 bits)
 originTimestamp nanoseconds 82 to 85    Nanoseconds of the egress time
 =========================== =========== =====================================
 
-The origin timestamp is the egress time truncated to whole nanoseconds, and
-the correctionField is not changed. Because the first beat's data must not
-change while it waits for ``tready``, no field of the first beat depends on
-the egress time, and the originTimestamp lies in the second beat. The path
-counts a one-step Sync in TX_ONE_STEP and sends no record for it, because
-its time is in the frame.
+The checksum is cleared as the first beat moves into the output register,
+so the first beat does not depend on the egress time and stays stable while
+it waits for ``tready``. The origin timestamp is the egress time truncated to
+whole nanoseconds and is written into the second beat, which holds the
+originTimestamp. The correctionField is not changed. An accepted one-step
+Sync counts in TX_ONE_STEP and TX_EVENT and sends no record, because its
+time is in the frame.
 
 Over Ethernet the originTimestamp lies in the first beat, so the path does
-no insertion there. A Sync with twoStepFlag clear over Ethernet on a port
-with ONE_STEP set passes unchanged, is counted in TX_ONE_STEP_ETH and sends a
-record with its egress time. Software uses two-step Sync on such ports.
+no insertion there. An accepted Sync with twoStepFlag clear over Ethernet
+on a port with ONE_STEP set passes unchanged, is counted in TX_ONE_STEP_ETH
+and sends a record with its egress time. Software uses two-step Sync on such
+ports.
 
 9.4 Records and Delay_Req
 -------------------------
 
-Every stamped event message other than a one-step Sync over UDP/IPv4 sends a
-record with source TX, the port number as index, its messageType,
-domainNumber, sequenceId, sourcePortIdentity and egress time. A Delay_Req
-of the port in SLAVE_PORT also goes to the matcher with its sequenceId,
-domainNumber, egress time and epoch. A record leaves the path after the
-frame's last beat has been taken.
+Every accepted event message other than a one-step Sync over UDP/IPv4 sends
+a record with source TX, the port number as index, its messageType,
+domainNumber, sequenceId, sourcePortIdentity and egress time. An accepted
+Delay_Req of the port in SLAVE_PORT also goes to the matcher with its
+sequenceId, domainNumber, egress time and epoch. The record, the message and
+the counter events of a frame leave the path in the third cycle after its
+last beat has been taken.
 
 10 Records
 ==========
@@ -1431,8 +1448,8 @@ or resource, or states that their order is free.
    * - A frame in progress on a receive tap when reset ends
      - Ignored to its last beat, without a count.
    * - A frame in progress at a transmit input when reset ends
-     - Dropped to its last beat and counted in TX_RESET_DROP, after the abort
-       beat at the output.
+     - Dropped to its last beat and counted once in TX_RESET_DROP. The abort
+       beat leaves first.
 
 14 Targets
 ==========
@@ -1490,9 +1507,9 @@ The targets below hold at 480 MHz and are measured by the test suite.
   truncation.
 - A frame with more than one VLAN tag, or with IPv4 options, is not PTP or
   is ignored.
-- The transmit path does not check the length or the error flag of a frame
-  before it inserts the time, so a one-step Sync that the MAC later discards
-  still counts.
+- The transmit path inserts the time before it knows the length, the IPv4
+  header checksum or the error flag of a frame. A one-step Sync that ends
+  with ``tuser`` set is still rewritten but is neither counted nor recorded.
 - Records are lost when the sources together present more than one record
   per cycle for long enough to fill a source queue of four, or when
   software leaves the record queue full. Every lost record is counted.
