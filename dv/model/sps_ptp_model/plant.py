@@ -273,7 +273,7 @@ class Plant:
                 epoch = wrap(epoch + 1, EPOCH_W)
                 self._counters["servo_step_applied"] += 1
         if changes.servo_freq is not None:
-            if changes.servo_freq.epoch != base.epoch or not enable:
+            if changes.servo_freq.epoch != base.epoch or not enable or changes.freq is not None:
                 self._counters["result_stale"] += 1
             else:
                 freq_word = signed(changes.servo_freq.word, FREQ_W)

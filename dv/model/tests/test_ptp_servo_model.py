@@ -349,6 +349,20 @@ def test_p4_late_frequency_after_disable_is_dropped():
     assert servo.transitions[-1] == s.Transition(s.UNLOCKED, s.DISABLED)
 
 
+def test_p4_software_freq_wins_over_servo_freq():
+    plant = Plant()
+    plant.servo_freq(40, s.FreqUpdate(-900, 0))
+    plant.write_freq(40, 1_234)
+    assert plant.freq_word(41) == 1_234
+    assert plant.counters["result_stale"] == 1
+
+    # A software STEP in the same cycle leaves the update's epoch current
+    plant.servo_freq(50, s.FreqUpdate(-900, 0))
+    plant.step_tod(50, 1 << 32)
+    assert plant.freq_word(51) == -900 and plant.epoch(51) == 1
+    assert plant.counters["servo_freq_applied"] == 1
+
+
 def test_p4_sample_in_flight_across_step():
     matcher = m.Matcher(m.MatchConfig(parent_port=PARENT, own_port=OWN))
     servo = s.Servo()
