@@ -276,6 +276,7 @@ package sps_ptp_pkg;
     logic stale_epoch;
     logic sync_sample;
     logic delay_sample;
+    logic bad_origin;
   } ptp_match_events_t;
 
   // Servo drops and events, one pulse each

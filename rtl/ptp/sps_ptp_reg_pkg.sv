@@ -164,10 +164,11 @@ package sps_ptp_reg_pkg;
     CCNT_RESULT_STALE         = 5'd15,
     CCNT_STEP_OVERRIDDEN      = 5'd16,
     CCNT_SW_STEPS             = 5'd17,
-    CCNT_SAMPLE_STALE         = 5'd18
+    CCNT_SAMPLE_STALE         = 5'd18,
+    CCNT_BAD_ORIGIN           = 5'd19
   } ptp_core_counter_e;
 
-  localparam int unsigned CORE_COUNTERS         = 19;
+  localparam int unsigned CORE_COUNTERS         = 20;
 
   // ===========================================================================
   // Interrupt status bits
@@ -190,8 +191,8 @@ package sps_ptp_reg_pkg;
   localparam logic [31:0] PTP_ID_VALUE          = 32'h5054_5031;
   localparam logic [31:0] PTP_VERSION_VALUE     = 32'h0001_0000;
   localparam logic [31:0] PPS_WIDTH_RESET       = 32'd48_000;
-  localparam logic [31:0] SERVO_KP_RESET        = 32'd25_670;
-  localparam logic [31:0] SERVO_KI_RESET        = 32'd11_001;
+  localparam logic [31:0] SERVO_KP_RESET        = 32'd25_655;
+  localparam logic [31:0] SERVO_KI_RESET        = 32'd10_995;
   localparam logic [31:0] SERVO_SHIFT_RESET     = {21'd0, 3'd3, 2'd0, 6'd24};
   localparam logic [31:0] STEP_THRESHOLD_RESET  = 32'd20_000;
   localparam logic [31:0] LOCK_THRESHOLD_RESET  = 32'd100;
