@@ -1,0 +1,695 @@
+# =============================================================================
+# test_closed_loop.py : whole-core servo lock against an exact grandmaster
+# =============================================================================
+
+import ast
+import os
+import random
+import sys
+import xml.etree.ElementTree as tree
+from dataclasses import dataclass
+from fractions import Fraction
+from pathlib import Path
+
+import cocotb
+from scapy.contrib.ptp_v2 import PTP
+from scapy.layers.inet import IP, UDP
+from scapy.layers.l2 import Ether
+from scapy.packet import Raw
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+MODEL = ROOT / "dv" / "model"
+for path in (str(HERE), str(MODEL)):
+    if path not in sys.path:
+        sys.path.insert(0, path)
+
+from env import STREAM_TX_OUT_READY, PtpEnv  # noqa: E402
+from sps_ptp_model import match as m  # noqa: E402
+from sps_ptp_model import servo as s  # noqa: E402
+from sps_ptp_model.plant import NOMINAL_INC, Grandmaster, Plant  # noqa: E402
+
+# =============================================================================
+# Registers of the matcher and servo
+# =============================================================================
+
+SERVO_CTRL = 0x200
+SLAVE_PORT = 0x204
+DOMAIN = 0x208
+PARENT_ID_HI = 0x20C
+PARENT_ID_LO = 0x210
+PARENT_PORT = 0x214
+OWN_ID_HI = 0x218
+OWN_ID_LO = 0x21C
+OWN_PORT = 0x220
+SERVO_KP = 0x224
+SERVO_KI = 0x228
+SERVO_SHIFT = 0x22C
+HOLDOVER_TIMEOUT = 0x244
+SERVO_STATUS = 0x260
+SERVO_OFFSET_HI = 0x264
+SERVO_OFFSET_LO = 0x268
+SERVO_DELAY_HI = 0x26C
+SERVO_DELAY_LO = 0x270
+SERVO_FREQ = 0x274
+SERVO_INTEGRAL = 0x278
+NOMINAL_INC_HI = 0x034
+NOMINAL_INC_LO = 0x038
+EPOCH = 0x044
+SNAP_SYS_HI = 0x058
+SNAP_SYS_MID = 0x05C
+SNAP_SYS_FRAC = 0x060
+CLOCK_CMD = 0x020
+RECORD_WORD0 = 0x300
+PORT_CTRL_BASE = 0x100
+PORT_STRIDE = 0x20
+CORE_COUNTER_BASE = 0x600
+
+ENABLE = 1 << 0
+STEP_IN_LOCK = 1 << 1
+RX_ENABLE = 1 << 0
+TX_ENABLE = 1 << 1
+UDP_IPV4 = 1 << 3
+CMD_SNAPSHOT = 3
+
+# Core counters
+SERVO_STEPS = 14
+RESULT_STALE = 15
+STEP_OVERRIDDEN = 16
+SW_STEPS = 17
+
+# =============================================================================
+# Loop constants
+# =============================================================================
+
+SLAVE = 1
+PARENT_ID, PARENT_NUMBER = 0x0011_22FF_FE33_4455, 1
+OTHER_ID, OTHER_NUMBER = 0x0066_77FF_FE88_99AA, 3
+OWN_ID, OWN_NUMBER = 0x00AA_BBFF_FECC_DDEE, 2
+
+SECOND = 1_000_000_000
+NS = 1 << 16
+CYCLE_NS = Fraction(SECOND, 480_000_000)
+INTERVAL_CYCLES = 2_048
+MASTER_START = 1_700_000_000 * SECOND + 123_456_789
+
+# Sync every 2,048 cycles: kp and ki of the reset values for 1/16 s, S lowered to 10
+KP_2048 = 22_938
+KI_2048 = 9_830
+SHIFT_2048 = 3 << 8 | 10
+
+FOLLOW_UP_AFTER = 64
+DELAY_REQ_AFTER = 256
+TURNAROUND_NS = 200
+STATUS_AFTER = 120
+
+LOCK_SAMPLES = 64
+HOLD_SAMPLES = 256
+ERROR_LIMIT = 10
+
+PTP_MAC = "01:00:5e:00:01:81"
+PTP_IP = "224.0.1.129"
+
+
+# =============================================================================
+# Frames
+# =============================================================================
+
+def wire_frame(message, event, mac, address, tail=b""):
+    port = 319 if event else 320
+    return bytes(Ether(dst=PTP_MAC, src=mac) / IP(src=address, dst=PTP_IP, ttl=1)
+                 / UDP(sport=port, dport=port) / message / Raw(tail))
+
+
+def master_frame(message):
+    """Frame of a model PtpMessage sent by a grandmaster."""
+    clock_identity, port_number = message.source_port >> 16, message.source_port & 0xFFFF
+    header = dict(domainNumber=message.domain, correctionField=m.wrap(message.correction, 64),
+                  clockIdentity=clock_identity, portNumber=port_number, sequenceId=message.seq_id)
+    if message.msg_type == m.MSG_SYNC:
+        ptp = PTP(messageType=0, flags=0x0200 if message.two_step else 0, controlField=0,
+                  originTimestamp_seconds=message.body_sec,
+                  originTimestamp_nanoseconds=message.body_ns, **header)
+        return wire_frame(ptp, True, "02:00:00:00:00:0a", "10.0.0.10")
+    if message.msg_type == m.MSG_FOLLOW_UP:
+        ptp = PTP(messageType=8, controlField=2, preciseOriginTimestamp_seconds=message.body_sec,
+                  preciseOriginTimestamp_nanoseconds=message.body_ns, **header)
+        return wire_frame(ptp, False, "02:00:00:00:00:0a", "10.0.0.10")
+    requesting = message.requesting_port.to_bytes(10, "big")
+    ptp = PTP(messageType=9, controlField=3, messageLength=54,
+              receiveTimestamp_seconds=message.body_sec,
+              receiveTimestamp_nanoseconds=message.body_ns, **header)
+    return wire_frame(ptp, False, "02:00:00:00:00:0a", "10.0.0.10", requesting)
+
+
+def delay_req_frame(seq_id, domain=0):
+    ptp = PTP(messageType=1, controlField=1, domainNumber=domain, clockIdentity=OWN_ID,
+              portNumber=OWN_NUMBER, sequenceId=seq_id, logMessageInterval=0x7F)
+    return wire_frame(ptp, True, "02:00:00:00:00:0b", "10.0.0.11")
+
+
+def filler_frame():
+    return bytes(Ether(dst="02:00:00:00:00:0c", src="02:00:00:00:00:0d", type=0x0800)
+                 / IP(src="10.0.0.1", dst="10.0.0.2") / UDP(sport=1000, dport=2000) / Raw(bytes(40)))
+
+
+# =============================================================================
+# Closed loop
+# =============================================================================
+
+@dataclass
+class Record:
+    index: int
+    cycle: int
+    error: Fraction
+    state: int = None
+    offset: int = None
+
+
+def signed64(high, low):
+    return m.signed(high << 32 | low, 64)
+
+
+class ClosedLoop:
+    """The testbench as grandmaster of the slave port, with the model as a check.
+
+    Local cycle c starts at true time c x 2.0833 ns / (1 + ppm 10^-6); the master's
+    time runs at the true rate. Each sample is one Sync (one-step or two-step), one
+    Delay_Req sent through the slave port's transmit path, and the Delay_Resp.
+    """
+
+    def __init__(self, env, ppm=0, path_ns=1_000, jitter_ns=2, two_step=False, seed=1):
+        self.env = env
+        self.registers = env.registers
+        self.plant = Plant(ppm=ppm)
+        self.random = random.Random(seed)
+        self.path = Fraction(path_ns)
+        self.jitter = jitter_ns
+        self.two_step = two_step
+        self.master = Grandmaster(port=m.port_identity(PARENT_ID, PARENT_NUMBER))
+        self.master_time = None
+        self.sequence = 0
+        self.records = []
+        self.mismatches = []
+        self.epoch = 0
+        self.matcher = m.Matcher(m.MatchConfig(domain=0, parent_port=self.master.port,
+                                               own_port=m.port_identity(OWN_ID, OWN_NUMBER)))
+        self.servo = s.Servo(s.ServoConfig(kp=KP_2048, ki=KI_2048, gain_shift=10))
+
+    # =========================================================================
+    # Setup
+    # =========================================================================
+
+    async def configure(self, step_in_lock=False, holdover_timeout=None, nominal=None):
+        registers = self.registers
+        await registers.set(PORT_CTRL_BASE + PORT_STRIDE * SLAVE, RX_ENABLE | TX_ENABLE | UDP_IPV4)
+        await registers.set(SLAVE_PORT, SLAVE)
+        await registers.set(DOMAIN, 0)
+        await self.set_parent(PARENT_ID, PARENT_NUMBER, clear_model=False)
+        await registers.set(OWN_ID_HI, OWN_ID >> 32)
+        await registers.set(OWN_ID_LO, OWN_ID & 0xFFFF_FFFF)
+        await registers.set(OWN_PORT, OWN_NUMBER)
+        await registers.set(SERVO_KP, KP_2048)
+        await registers.set(SERVO_KI, KI_2048)
+        await registers.set(SERVO_SHIFT, SHIFT_2048)
+        if holdover_timeout is not None:
+            await registers.set(HOLDOVER_TIMEOUT, holdover_timeout)
+            self.servo.config.holdover_timeout = holdover_timeout
+        if nominal is not None:
+            await registers.set(NOMINAL_INC_HI, nominal >> 32)
+            await registers.set(NOMINAL_INC_LO, nominal & 0xFFFF_FFFF)
+        self.servo.config.step_in_lock = step_in_lock
+        await registers.set(SERVO_CTRL, ENABLE | (STEP_IN_LOCK if step_in_lock else 0))
+        self.servo.set_enable(True, 0)
+
+        # The first frame after reset is dropped on both paths of the port
+        start = self.env.cycle + 8
+        await self.env.inject([(start, "rx", SLAVE, filler_frame(), False),
+                               (start, "tx", SLAVE, filler_frame(), False)])
+        await self.env.cycles(64)
+
+        # Master time now, and the first Sync a little later
+        now = self.plant.true_time(self.env.cycle)
+        self.master.offset = MASTER_START - now
+        self.master_time = MASTER_START + 200 * CYCLE_NS
+
+    async def set_parent(self, identity, number, clear_model=True):
+        await self.registers.set(PARENT_ID_HI, identity >> 32)
+        await self.registers.set(PARENT_ID_LO, identity & 0xFFFF_FFFF)
+        await self.registers.set(PARENT_PORT, number)
+        if clear_model:
+            self.matcher.configure(parent_port=m.port_identity(identity, number))
+            self.servo.clear()
+
+    def change_master(self, offset_ns=0, identity=None, number=None, path_ns=None):
+        port = self.master.port if identity is None else m.port_identity(identity, number)
+        self.master = Grandmaster(offset=self.master.offset + offset_ns, port=port)
+        self.master_time += offset_ns
+        if path_ns is not None:
+            self.path = Fraction(path_ns)
+
+    # =========================================================================
+    # One sample
+    # =========================================================================
+
+    def path_now(self):
+        return self.path + Fraction(self.random.randint(-1000 * self.jitter, 1000 * self.jitter), 1000)
+
+    def error(self, cycle):
+        ptp_time = self.env.trace.ptp_time[cycle]
+        tod = (ptp_time >> 30) * SECOND + (ptp_time & ((1 << 30) - 1))
+        return tod - self.master.time(self.plant.true_time(cycle))
+
+    async def inject(self, cycle, kind, frame):
+        assert self.env.cycle < cycle - 1, f"frame for cycle {cycle} late at {self.env.cycle}"
+        await self.env.inject([(cycle, kind, SLAVE, frame, False)])
+
+    async def sample(self, skip=False, during_sync=None):
+        """One Sync interval; skip sends nothing. during_sync runs at the Sync's first beat."""
+        send = self.master_time
+        self.master_time += INTERVAL_CYCLES * CYCLE_NS
+        self.sequence = (self.sequence + 1) & 0xFFFF
+        arrival = self.plant.cycle_at(self.master.true_time(send) + self.path_now())
+        if skip:
+            await self.env.wait_cycle(arrival)
+            return None
+
+        # Sync and Follow_Up
+        sync, follow_up = self.master.sync(send, self.sequence, self.two_step)
+        await self.inject(arrival, "rx", master_frame(sync))
+        if during_sync is not None:
+            await self.env.wait_cycle(arrival)
+            await during_sync()
+        if follow_up is not None:
+            await self.inject(arrival + FOLLOW_UP_AFTER, "rx", master_frame(follow_up))
+
+        # Delay_Req through the slave port, and the Delay_Resp
+        request_cycle = arrival + DELAY_REQ_AFTER
+        await self.inject(request_cycle, "tx", delay_req_frame(self.sequence))
+        await self.env.wait_cycle(request_cycle + 6)
+        egress = self.egress_cycle(request_cycle)
+        reach = self.plant.true_time(egress) + self.path_now()
+        response = self.master.delay_resp(self.master.time(reach), self.sequence,
+                                          m.port_identity(OWN_ID, OWN_NUMBER))
+        response_cycle = self.plant.cycle_at(reach + TURNAROUND_NS + self.path_now())
+        await self.inject(response_cycle, "rx", master_frame(response))
+
+        # Status after the delay sample
+        await self.env.wait_cycle(response_cycle + STATUS_AFTER)
+        record = Record(len(self.records), arrival, self.error(arrival))
+        status = await self.status()
+        record.state, record.offset = status["state"], status["offset"]
+        self.records.append(record)
+        await self.check_model(sync, follow_up, response, arrival, status)
+        return record
+
+    def egress_cycle(self, request_cycle):
+        for cycle in range(request_cycle, request_cycle + 6):
+            beats = self.env.trace.tx_out.get(cycle, {})
+            if SLAVE in beats and self.env.trace.bit(cycle, STREAM_TX_OUT_READY + SLAVE):
+                return cycle
+        raise AssertionError(f"Delay_Req of cycle {request_cycle} did not leave the transmit path")
+
+    async def status(self):
+        get = self.registers.get
+        value = await get(SERVO_STATUS)
+        return dict(
+            state=value & 7,
+            loaded=bool(value >> 3 & 1),
+            offset=signed64(await get(SERVO_OFFSET_HI), await get(SERVO_OFFSET_LO)),
+            delay=signed64(await get(SERVO_DELAY_HI), await get(SERVO_DELAY_LO)),
+            freq=m.signed(await get(SERVO_FREQ), 32),
+            integral=m.signed(await get(SERVO_INTEGRAL), 32),
+            epoch=await get(EPOCH),
+        )
+
+    async def run(self, count, **options):
+        for _ in range(count):
+            await self.sample(**options)
+        return self.records
+
+    async def run_until_locked(self, limit=LOCK_SAMPLES):
+        start = len(self.records)
+        for _ in range(limit):
+            record = await self.sample()
+            if record.state == s.LOCKED:
+                return record.index - start
+        raise AssertionError(f"not LOCKED within {limit} samples, state "
+                             f"{s.STATE_NAMES[self.records[-1].state]}")
+
+    # =========================================================================
+    # Model of the matcher and servo on the recorded timestamps
+    # =========================================================================
+
+    async def records_read(self):
+        found = {}
+        while True:
+            words = await self.registers.read_record()
+            if not words[0] >> 31 & 1:
+                return found
+            source, msg_type = words[0] >> 20 & 3, words[0] & 0xF
+            seq_id = words[1] & 0xFFFF
+            stamp = m.Stamp(words[4] << 32 | words[5], words[6], words[7])
+            found[(source, msg_type, seq_id)] = stamp
+
+    async def check_model(self, sync, follow_up, response, arrival, status):
+        stamps = await self.records_read()
+        sync_stamp = stamps.get((0, m.MSG_SYNC, self.sequence))
+        request_stamp = stamps.get((1, m.MSG_DELAY_REQ, self.sequence))
+        if sync_stamp is None or request_stamp is None:
+            self.mismatches.append(f"sample {len(self.records) - 1}: records missing, {stamps}")
+            return
+        ptp_time = self.env.trace.ptp_time[arrival]
+        if (sync_stamp.sec, sync_stamp.ns) != (ptp_time >> 30, ptp_time & ((1 << 30) - 1)):
+            self.mismatches.append(f"sample {len(self.records) - 1}: Sync stamp {sync_stamp} "
+                                   f"against ptp_time_o {ptp_time >> 30}.{ptp_time & 0x3FFFFFFF}")
+
+        sys_time = self.env.trace.sys_time[arrival]
+        epoch = self.epoch
+        sync.stamp, sync.epoch = sync_stamp, epoch
+        for message in (sync, follow_up):
+            if message is None:
+                continue
+            sample = self.matcher.rx(message, epoch)
+            if sample is not None:
+                results = self.servo.process(sample, sys_time, epoch)
+                if any(isinstance(result, s.Step) for result in results):
+                    epoch = (epoch + 1) % 16
+
+        request = m.PtpMessage(m.MSG_DELAY_REQ, 0, source_port=m.port_identity(OWN_ID, OWN_NUMBER),
+                               seq_id=self.sequence, stamp=request_stamp, epoch=epoch)
+        self.matcher.tx(request, epoch)
+        sample = self.matcher.rx(response, epoch)
+        if sample is not None:
+            self.servo.process(sample, sys_time, epoch)
+        self.epoch = status["epoch"]
+
+        expected = dict(state=self.servo.state, loaded=self.servo.loaded, offset=self.servo.offset,
+                        delay=self.servo.delay, freq=self.servo.freq_word,
+                        integral=self.servo.integral, epoch=epoch)
+        differing = {name: (value, status[name]) for name, value in expected.items()
+                     if status[name] != value}
+        if differing:
+            self.mismatches.append(f"sample {len(self.records) - 1}: model, core {differing}")
+
+    def next_arrival(self):
+        return self.plant.cycle_at(self.master.true_time(self.master_time) + self.path)
+
+    def software_step(self):
+        self.epoch = (self.epoch + 1) % 16
+        self.matcher.set_epoch(self.epoch)
+        self.servo.set_epoch(self.epoch)
+
+    # =========================================================================
+    # Figures
+    # =========================================================================
+
+    def held(self, start, count=HOLD_SAMPLES):
+        return self.records[start + 1:start + 1 + count]
+
+    def report(self, tag, locked_at, held):
+        worst = max(abs(record.error) for record in held)
+        states = sorted({s.STATE_NAMES[record.state] for record in held})
+        self.env.dut._log.info(f"{tag}: LOCKED at sample {locked_at}, worst |ToD - master| "
+                               f"{float(worst):.3f} ns over {len(held)} samples, states {states}")
+        return worst
+
+    def assert_model(self):
+        assert not self.mismatches, "; ".join(self.mismatches[:5])
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+async def start_loop(dut, **options):
+    env = PtpEnv(dut, seed=options.pop("seed", 1))
+    await env.start()
+    configure = {name: options.pop(name) for name in ("step_in_lock", "holdover_timeout", "nominal")
+                 if name in options}
+    loop = ClosedLoop(env, **options)
+    await loop.configure(**configure)
+    return loop
+
+
+async def core_counter(loop, index):
+    return await loop.registers.get(CORE_COUNTER_BASE + 4 * index)
+
+
+async def lock_and_hold(loop, tag, hold=HOLD_SAMPLES):
+    locked_at = await loop.run_until_locked()
+    start = len(loop.records) - 1
+    await loop.run(hold)
+    held = loop.held(start, hold)
+    worst = loop.report(tag, locked_at, held)
+    return locked_at, held, worst
+
+
+def assert_hold(held, worst):
+    assert all(record.state == s.LOCKED for record in held), "left LOCKED while held"
+    assert worst <= ERROR_LIMIT, f"|ToD - master| reached {float(worst):.3f} ns"
+
+
+# =============================================================================
+# Lock of the whole core
+# =============================================================================
+
+@cocotb.test()
+async def test_lock_plus_100_ppm(dut):
+    """P1, P2: +100 ppm, ToD seconds away, one-step Sync."""
+    loop = await start_loop(dut, ppm=100)
+    locked_at, held, worst = await lock_and_hold(loop, "+100 ppm")
+    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+@cocotb.test()
+async def test_lock_minus_100_ppm_two_step(dut):
+    """P1, P2: -100 ppm, ToD seconds away, two-step Sync."""
+    loop = await start_loop(dut, ppm=-100, two_step=True)
+    locked_at, held, worst = await lock_and_hold(loop, "-100 ppm")
+    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+@cocotb.test()
+async def test_lock_nominal_increment_off(dut):
+    """-100 ppm through the nominal increment register."""
+    nominal = NOMINAL_INC - NOMINAL_INC // 10_000
+    loop = await start_loop(dut, nominal=nominal)
+    locked_at, held, worst = await lock_and_hold(loop, "nominal -100 ppm")
+    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+# =============================================================================
+# Parent changes
+# =============================================================================
+
+@cocotb.test()
+async def test_p3_parent_seconds_away(dut):
+    """P3: locked to A, the parent becomes B, 37 s away; steps in lock disabled."""
+    loop = await start_loop(dut, ppm=100)
+    await loop.run_until_locked()
+    steps = await core_counter(loop, SERVO_STEPS)
+
+    loop.change_master(offset_ns=37 * SECOND + 250_000, identity=OTHER_ID, number=OTHER_NUMBER)
+    await loop.set_parent(OTHER_ID, OTHER_NUMBER)
+    start = len(loop.records)
+    locked_at, held, worst = await lock_and_hold(loop, "parent 37 s away", hold=64)
+    assert locked_at < LOCK_SAMPLES
+    assert await core_counter(loop, SERVO_STEPS) - steps <= 2
+    assert abs(loop.records[start].error) > 36 * SECOND
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+@cocotb.test()
+async def test_p3_parent_longer_path(dut):
+    """P3: locked to A over 1 us, the parent becomes B over 3 us."""
+    loop = await start_loop(dut, ppm=-100)
+    await loop.run_until_locked()
+    loop.change_master(identity=OTHER_ID, number=OTHER_NUMBER, path_ns=3_000)
+    await loop.set_parent(OTHER_ID, OTHER_NUMBER)
+    locked_at, held, worst = await lock_and_hold(loop, "path 1 us to 3 us", hold=64)
+    assert locked_at < LOCK_SAMPLES
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+# =============================================================================
+# Holdover and software steps
+# =============================================================================
+
+@cocotb.test()
+async def test_holdover_entry_and_exit(dut):
+    """Syncs stop for 24 intervals: HOLDOVER with f = i, exact increments, then relock."""
+    timeout = 12   # 12,288 ns, about three Sync intervals of system time
+    loop = await start_loop(dut, ppm=100, holdover_timeout=timeout)
+    await loop.run_until_locked()
+    await loop.run(8)
+    before = await loop.status()
+    assert before["state"] == s.LOCKED
+
+    # Snapshots in holdover
+    for _ in range(6):
+        await loop.sample(skip=True)
+    first = await snapshot_sys(loop)
+    for _ in range(18):
+        await loop.sample(skip=True)
+    second = await snapshot_sys(loop)
+    during = await loop.status()
+    assert during["state"] == s.HOLDOVER
+    assert during["freq"] == during["integral"] == before["integral"]
+    increment = NOMINAL_INC + during["integral"]
+    elapsed = second - first
+    assert elapsed % increment == 0, f"system time moved {elapsed}, not a multiple of {increment}"
+    dut._log.info(f"holdover: {elapsed // increment} cycles at increment {increment}")
+
+    # Model in holdover too, then back
+    loop.servo.poll(loop.servo.last_sync_time + (timeout << 26), loop.epoch)
+    record = await loop.sample()
+    assert record.state in (s.LOCKING, s.LOCKED)
+    locked_at, held, worst = await lock_and_hold(loop, "after holdover", hold=64)
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+async def snapshot_sys(loop):
+    await loop.registers.set(CLOCK_CMD, CMD_SNAPSHOT)
+    high = await loop.registers.get(SNAP_SYS_HI)
+    middle = await loop.registers.get(SNAP_SYS_MID)
+    low = await loop.registers.get(SNAP_SYS_FRAC)
+    return high << 64 | middle << 32 | low
+
+
+@cocotb.test()
+async def test_software_step_in_lock(dut):
+    """A software STEP of +1 ms in LOCKED: eight offsets beyond the step threshold, then back."""
+    loop = await start_loop(dut, ppm=100)
+    await loop.run_until_locked()
+    await loop.run(4)
+    await loop.registers.clock_step(0, 1_000_000)
+    loop.software_step()
+    assert await core_counter(loop, SW_STEPS) == 1
+
+    for _ in range(8):
+        await loop.sample()
+    assert s.UNLOCKED in [record.state for record in loop.records[-8:]]
+    locked_at, held, worst = await lock_and_hold(loop, "after software step", hold=64)
+    assert_hold(held, worst)
+    loop.assert_model()
+
+
+@cocotb.test()
+async def test_p4_software_set_with_sample_in_servo(dut):
+    """P4: the ToD is set while a sample that asks for a -0.6 s step is in the servo."""
+    loop = await start_loop(dut, ppm=100, step_in_lock=True)
+    await loop.run_until_locked()
+    await loop.run(4)
+
+    # ToD 0.6 s ahead, and the SET operands ready for the next Sync
+    await loop.registers.clock_step(0, 600_000_000)
+    loop.software_step()
+    arrival = loop.next_arrival()
+    value = int(loop.master.time(loop.plant.true_time(arrival + 12)))
+    await loop.registers.clock_value(value // SECOND, value % SECOND)
+    counters = (SERVO_STEPS, RESULT_STALE, STEP_OVERRIDDEN)
+    before = {index: await core_counter(loop, index) for index in counters}
+    epoch = await loop.registers.get(EPOCH)
+
+    async def set_tod():
+        await loop.registers.set(CLOCK_CMD, 0)
+
+    await loop.sample(during_sync=set_tod)
+    after = {index: await core_counter(loop, index) for index in counters}
+    applied = (loop.records[-1].state, (await loop.registers.get(EPOCH) - epoch) % 16)
+    error = loop.error(loop.env.cycle - 1)
+    dut._log.info(f"P4: counters {before} to {after}, state and epochs {applied}, "
+                  f"|ToD - master| {float(abs(error)):.1f} ns")
+
+    # Whatever the order, the ToD follows the SET and not the servo step
+    assert abs(error) < 1_000, f"ToD {float(error)} ns from the master after the SET"
+    assert after[SERVO_STEPS] == before[SERVO_STEPS] + 1
+    dropped = (after[RESULT_STALE] - before[RESULT_STALE]
+               + after[STEP_OVERRIDDEN] - before[STEP_OVERRIDDEN])
+    assert (applied[1], dropped) in ((1, 1), (2, 0)), "servo step neither dropped nor applied first"
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+
+def cocotb_testcases():
+    names = []
+    for node in ast.parse(Path(__file__).read_text()).body:
+        if isinstance(node, ast.AsyncFunctionDef) and node.name.startswith("test_"):
+            names.append(node.name)
+    return names
+
+
+def build():
+    from cocotb_tools.runner import Verilator
+
+    import sim_options
+
+    class HarnessVerilator(Verilator):
+        # Only the harness ports are needed, and public signals multiply the build
+        def _build_command(self):
+            commands = super()._build_command()
+            first = []
+            for argument in commands[0]:
+                first += ["--public-depth", "1"] if argument == "--public-flat-rw" else [argument]
+            return [first] + list(commands[1:])
+
+    directory = sim_options.build_root() / "ptp_top_closed_loop"
+    runner = HarnessVerilator()
+    rtl = ROOT / "rtl"
+    runner.build(sources=[HERE / "tb_ptp_top.sv"],
+                 hdl_toplevel="tb_ptp_top",
+                 build_args=sim_options.build_args("-F", str(rtl / "sps_ptp_top.f"),
+                                                   "-I" + str(rtl / "common"), "-Wno-fatal",
+                                                   "-Wno-lint", "-Wno-style", "-O2"),
+                 build_dir=directory,
+                 always=False,
+                 timescale=("1ns", "1ps"))
+    return runner, directory
+
+
+def run_case(name):
+    import sim_options
+
+    runner, directory = build()
+    python_path = os.pathsep.join([str(HERE), str(MODEL), os.environ.get("PYTHONPATH", "")])
+    results = runner.test(test_module="test_closed_loop",
+                          hdl_toplevel="tb_ptp_top",
+                          hdl_toplevel_lang="verilog",
+                          testcase=name,
+                          test_dir=directory,
+                          build_dir=directory,
+                          results_xml=str(directory / f"{name}.xml"),
+                          seed=sim_options.seed(),
+                          plusargs=sim_options.plusargs(f"ptp_closed_loop.{name}"),
+                          extra_env={"PYTHONPATH": python_path})
+    failures = []
+    ran = 0
+    for case in tree.parse(results).getroot().iter("testcase"):
+        ran += 1
+        for outcome in ("failure", "error"):
+            element = case.find(outcome)
+            if element is not None:
+                failures.append(f"{case.get('name')}: {element.get('message') or outcome}")
+    assert ran, f"{name} did not run"
+    assert not failures, "; ".join(failures)
+
+
+def pytest_generate_tests(metafunc):
+    if "case" in metafunc.fixturenames:
+        metafunc.parametrize("case", cocotb_testcases())
+
+
+def test_closed_loop(case):
+    run_case(case)
