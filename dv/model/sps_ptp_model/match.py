@@ -24,7 +24,7 @@ SAMPLE_DELAY = 1
 NEAR_LIMIT = 1 << 47
 
 MATCH_EVENTS = ("sync_replaced", "follow_up_unmatched", "delay_resp_unmatched",
-                "delay_resp_no_sync", "stale_epoch", "sync_sample", "delay_sample")
+                "delay_resp_no_sync", "stale_epoch", "sync_sample", "delay_sample", "bad_origin")
 
 
 # =============================================================================
@@ -93,36 +93,35 @@ class PtpMessage:
 class Sample:
     """Sample from the matcher to the servo (ptp_sample_t).
 
-    value is the signed 48.16 ns value (64-bit field) of a near sample. far_sec (signed,
-    48-bit field) and far_ns (in [0, 10^9) for sane inputs) give a far sync sample. A
-    field that the specification leaves open is None: far_sec and far_ns of a near sample,
-    value of a far sample, and every value field of a far delay sample. Compare the RTL
-    with fields_match(), which skips them.
+    value is the signed 48.16 ns value of a near sample, and far_sec (signed) and far_ns
+    the normalized seconds and ns of a far sync sample. The fields a sample does not use
+    are zero: far_sec and far_ns of a near sample, value of a far one, and all three of a
+    far delay sample.
     """
 
     kind: int
     far: bool
-    value: int = None
-    far_sec: int = None
-    far_ns: int = None
+    value: int = 0
+    far_sec: int = 0
+    far_ns: int = 0
     epoch: int = 0
 
     def fields(self):
-        """Raw field values as in ptp_sample_t, None where open."""
+        """Raw field values as in ptp_sample_t."""
         return {
             "kind": self.kind,
             "far": int(self.far),
-            "value": None if self.value is None else wrap(self.value, CF_W),
-            "far_sec": None if self.far_sec is None else wrap(self.far_sec, SEC_W),
-            "far_ns": None if self.far_ns is None else wrap(self.far_ns, NS_W),
+            "value": wrap(self.value, CF_W),
+            "far_sec": wrap(self.far_sec, SEC_W),
+            "far_ns": wrap(self.far_ns, NS_W),
             "epoch": self.epoch,
         }
 
     def fields_match(self, raw):
-        """True if the raw fields in raw (a dict like fields()) agree where defined."""
+        """True if the raw fields in raw (a dict like fields()) are those of the sample."""
         widths = {"kind": 1, "far": 1, "value": CF_W, "far_sec": SEC_W, "far_ns": NS_W,
                   "epoch": EPOCH_W}
-        return all(expected is None or wrap(raw[name], widths[name]) == expected
+        return all(wrap(raw[name], widths[name]) == expected
                    for name, expected in self.fields().items())
 
 
@@ -154,11 +153,11 @@ def difference(sec_a, ns_a, frac_a, sec_b, ns_b, extra):
     dn = ns_a - ns_b
     far_sec, far_ns = _normalized(ds, dn)
     if ds > 2 or ds < -2:
-        return Difference(True, None, far_sec, far_ns)
+        return Difference(True, 0, far_sec, far_ns)
     value = signed(((ds * NS_PER_SEC + dn) << 16) + frac_a - signed(extra, CF_W), CF_W)
     if value >= NEAR_LIMIT or value < -NEAR_LIMIT:
-        return Difference(True, None, far_sec, far_ns)
-    return Difference(False, value, None, None)
+        return Difference(True, 0, far_sec, far_ns)
+    return Difference(False, value, 0, 0)
 
 
 def delay_difference(sec_t4, ns_t4, sec_t3, ns_t3, frac_t3, c4):
@@ -166,11 +165,11 @@ def delay_difference(sec_t4, ns_t4, sec_t3, ns_t3, frac_t3, c4):
     ds = signed(sec_t4 - sec_t3, SEC_W)
     dn = ns_t4 - ns_t3
     if ds > 2 or ds < -2:
-        return Difference(True, None, None, None)
+        return Difference(True, 0, 0, 0)
     value = signed(((ds * NS_PER_SEC + dn) << 16) - frac_t3 - signed(c4, CF_W), CF_W)
     if value >= NEAR_LIMIT or value < -NEAR_LIMIT:
-        return Difference(True, None, None, None)
-    return Difference(False, value, None, None)
+        return Difference(True, 0, 0, 0)
+    return Difference(False, value, 0, 0)
 
 
 # =============================================================================
@@ -207,15 +206,18 @@ class Matcher:
     cycle(epoch, rx=..., tx=...) takes the clock's current epoch and at most one rx
     message (Sync, Follow_Up, Delay_Resp) and one tx Delay_Req of one cycle, and returns
     the Sample sent to the servo in answer, or None. events holds the event names
-    (MATCH_EVENTS) pulsed by the last call and counters their saturating counts. Call
-    clear() for a write of the slave port, domain or a port identity (configure() does
-    both). An epoch change is seen at the next call, or at once through set_epoch().
+    (MATCH_EVENTS) raised by the last call, pulses the same with repeats (a stale Sync
+    and a stale Delay_Req of one cycle are two stale_epoch pulses), and counters their
+    saturating counts. Call clear() for a write of the slave port, domain or a port
+    identity (configure() does both). An epoch change is seen at the next call, or at
+    once through set_epoch().
     """
 
     def __init__(self, config=None):
         self.config = config or MatchConfig()
         self.counters = {name: 0 for name in MATCH_EVENTS}
         self.events = frozenset()
+        self.pulses = ()
         self.previous_epoch = 0
         self.waiting_sync = None
         self.last_sync = None
@@ -254,7 +256,7 @@ class Matcher:
         return self.cycle(epoch, tx=message)
 
     def cycle(self, epoch, rx=None, tx=None):
-        self._events = set()
+        self._events = []
         self.set_epoch(epoch)
         epoch = self.previous_epoch
         sample = None
@@ -271,6 +273,7 @@ class Matcher:
             self._delay_req(tx, epoch)
 
         self.events = frozenset(self._events)
+        self.pulses = tuple(self._events)
         for name in self._events:
             self.counters[name] = min(self.counters[name] + 1, COUNTER_MAX)
         return sample
@@ -281,10 +284,10 @@ class Matcher:
 
     def _sync(self, message, epoch):
         if wrap(message.epoch, EPOCH_W) != epoch:
-            self._events.add("stale_epoch")
+            self._events.append("stale_epoch")
             return None
         if self.waiting_sync is not None:
-            self._events.add("sync_replaced")
+            self._events.append("sync_replaced")
             self.waiting_sync = None
         if message.two_step:
             self.waiting_sync = WaitingSync(message.stamp, signed(message.correction, CF_W),
@@ -296,7 +299,7 @@ class Matcher:
     def _follow_up(self, message):
         waiting = self.waiting_sync
         if waiting is None or waiting.seq_id != message.seq_id:
-            self._events.add("follow_up_unmatched")
+            self._events.append("follow_up_unmatched")
             return None
         self.waiting_sync = None
         correction = signed(waiting.correction + signed(message.correction, CF_W), CF_W)
@@ -304,14 +307,17 @@ class Matcher:
                                  waiting.epoch)
 
     def _sync_sample(self, stamp, body_sec, body_ns, correction, epoch):
+        if body_ns >= NS_PER_SEC:
+            self._events.append("bad_origin")
+            return None
         result = difference(stamp.sec, stamp.ns, stamp.frac, body_sec, body_ns, correction)
         self.last_sync = None if result.far else result.value
-        self._events.add("sync_sample")
+        self._events.append("sync_sample")
         return Sample(SAMPLE_SYNC, result.far, result.value, result.far_sec, result.far_ns, epoch)
 
     def _delay_req(self, message, epoch):
         if wrap(message.epoch, EPOCH_W) != epoch:
-            self._events.add("stale_epoch")
+            self._events.append("stale_epoch")
             return
         self.waiting_delay_req = WaitingDelayReq(message.stamp, message.seq_id, epoch)
 
@@ -319,17 +325,17 @@ class Matcher:
         waiting = self.waiting_delay_req
         if (waiting is None or waiting.seq_id != message.seq_id
                 or wrap(message.requesting_port, 80) != wrap(self.config.own_port, 80)):
-            self._events.add("delay_resp_unmatched")
+            self._events.append("delay_resp_unmatched")
             return None
         self.waiting_delay_req = None
         if self.last_sync is None:
-            self._events.add("delay_resp_no_sync")
+            self._events.append("delay_resp_no_sync")
             return None
 
         result = delay_difference(message.body_sec, message.body_ns, waiting.stamp.sec,
                                   waiting.stamp.ns, waiting.stamp.frac, message.correction)
-        self._events.add("delay_sample")
+        self._events.append("delay_sample")
         if result.far:
-            return Sample(SAMPLE_DELAY, True, None, None, None, waiting.epoch)
-        return Sample(SAMPLE_DELAY, False, (self.last_sync + result.value) >> 1, None, None,
+            return Sample(SAMPLE_DELAY, True, 0, 0, 0, waiting.epoch)
+        return Sample(SAMPLE_DELAY, False, (self.last_sync + result.value) >> 1, 0, 0,
                       waiting.epoch)

@@ -27,8 +27,8 @@ SERVO_EVENTS = ("sample_taken", "sample_replaced", "sample_stale", "delay_outlie
                 "delay_negative", "far_sample", "step", "state_change", "unlock")
 
 # Register reset values
-KP_RESET = 25_670
-KI_RESET = 11_001
+KP_RESET = 25_655
+KI_RESET = 10_995
 GAIN_SHIFT_RESET = 24
 FILTER_SHIFT_RESET = 3
 STEP_THRESHOLD_RESET = 20_000
@@ -242,7 +242,7 @@ class Servo:
             self._goto(UNLOCKED)
             self.loaded = False
             self.reject_run = 0
-            self.integral = signed(clock_freq, FREQ_W)
+            self.integral = saturate(signed(clock_freq, FREQ_W), self.config.clamp)
             self.lock_run = 0
             self.beyond_run = 0
         elif not enable and self.state != DISABLED:
@@ -264,7 +264,10 @@ class Servo:
         self._end()
 
     def take(self, sys_time, epoch):
-        """Take the waiting sample; returns its results ([] if none), or None if nothing waits."""
+        """Take the waiting sample; returns its results ([] if none), or None if nothing waits.
+
+        A sample of another epoch is dropped (sample_stale) and not counted as taken.
+        """
         self._begin()
         epoch = self._epoch(epoch)
         sample = self.waiting
@@ -273,11 +276,13 @@ class Servo:
             return None
 
         self.waiting = None
-        self._events.add("sample_taken")
         if wrap(sample.epoch, EPOCH_W) != epoch:
             self._events.add("sample_stale")
-            results = []
-        elif sample.kind == SAMPLE_SYNC:
+            self._end()
+            return []
+
+        self._events.add("sample_taken")
+        if sample.kind == SAMPLE_SYNC:
             results = self._sync(sample, wrap(sys_time, SYS_OUT_W))
         else:
             results = self._delay(sample)
@@ -416,7 +421,12 @@ class Servo:
                     SYS_OUT_W)
 
     def poll(self, sys_time, epoch):
-        """Holdover check in a cycle with the given system time; the FreqUpdate if it fires."""
+        """Holdover check; the FreqUpdate if it fires.
+
+        sys_time is the system time that the check compares (that of three cycles before
+        the checking cycle in the RTL), and epoch the epoch of the cycle in which the
+        clock receives the update.
+        """
         self._begin()
         epoch = self._epoch(epoch)
         update = None

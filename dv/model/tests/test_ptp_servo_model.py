@@ -170,7 +170,7 @@ def test_lock_target_default_gains(ppm):
 
 def test_default_gains_match_register_reset():
     config = s.ServoConfig()
-    assert (config.kp, config.ki, config.gain_shift, config.filter_shift) == (25_670, 11_001, 24, 3)
+    assert (config.kp, config.ki, config.gain_shift, config.filter_shift) == (25_655, 10_995, 24, 3)
     assert config.holdover_timeout << 10 == 2 * SECOND
 
     # Loop gains per unit of offset over one interval of 30,000,000 cycles
@@ -389,8 +389,8 @@ def test_p4_sample_in_flight_across_step():
     assert servo.events == {"sample_stale"} and servo.waiting is None
     servo.receive(sample_near(50, epoch=2), 3)
     assert servo.take(0, 3) == []
-    assert servo.events == {"sample_taken", "sample_stale"}
-    assert servo.counters["sample_stale"] == 2
+    assert servo.events == {"sample_stale"}
+    assert servo.counters["sample_stale"] == 2 and servo.counters["sample_taken"] == 0
 
 
 # =============================================================================
@@ -479,7 +479,7 @@ def test_sync_seconds_range(stamp_sec, body_sec, far, far_sec):
     assert sample.far == far
     if far:
         assert (sample.far_sec, sample.far_ns) == (far_sec, SECOND - 100)
-        assert sample.value is None
+        assert sample.value == 0
     else:
         ds = m.signed(stamp_sec - body_sec, 48)
         assert sample.value == (ds * SECOND - 100) * NS
@@ -501,10 +501,42 @@ def test_sync_value_limit_is_far():
     assert wrapped.far
 
 
-def test_sync_bad_body_ns():
-    sample = matcher().rx(one_step(m.Stamp(200, 10, 0), 100, 0xFFFF_FFFF), 0)
-    assert sample.far
-    assert sample.fields()["far_ns"] == m.wrap(10 - 0xFFFF_FFFF + SECOND, 30)
+def test_bad_origin():
+    unit = matcher()
+    unit.rx(one_step(m.Stamp(10, 100, 0), 10, 0), 0)
+    assert unit.rx(one_step(m.Stamp(200, 10, 0), 100, SECOND), 0) is None
+    assert unit.events == {"bad_origin"} and unit.last_sync == 100 * NS
+
+    # A two-step Sync completed by a bad Follow_Up is cleared, and a one-step Sync that
+    # replaces a waiting one can be bad as well
+    unit.rx(one_step(m.Stamp(10, 100, 0), 0, 0, seq_id=4, two_step=True), 0)
+    follow_up = m.PtpMessage(m.MSG_FOLLOW_UP, 24, source_port=PARENT, seq_id=4, body_sec=10,
+                             body_ns=0xFFFF_FFFF)
+    assert unit.rx(follow_up, 0) is None
+    assert unit.events == {"bad_origin"} and unit.waiting_sync is None
+    unit.rx(one_step(m.Stamp(10, 100, 0), 0, 0, seq_id=5, two_step=True), 0)
+    assert unit.rx(one_step(m.Stamp(10, 100, 0), 10, SECOND + 1), 0) is None
+    assert unit.pulses == ("sync_replaced", "bad_origin")
+    assert unit.counters["bad_origin"] == 3 and unit.last_sync == 100 * NS
+
+
+def test_unused_sample_fields_are_zero():
+    unit = matcher()
+    near = unit.rx(one_step(m.Stamp(10, 100, 0), 10, 0), 0)
+    assert (near.far_sec, near.far_ns) == (0, 0)
+    far = delay_pair(unit, m.Stamp(1, 0, 0), 9, 0)
+    assert far.far and far.fields() == {"kind": 1, "far": 1, "value": 0, "far_sec": 0,
+                                        "far_ns": 0, "epoch": 0}
+    assert far.fields_match(far.fields())
+
+
+def test_stale_sync_and_delay_req_in_one_cycle():
+    unit = matcher()
+    sync = one_step(m.Stamp(10, 100, 0), 10, 0, epoch=2)
+    request = m.PtpMessage(m.MSG_DELAY_REQ, 24, seq_id=1, stamp=m.Stamp(10, 0, 0), epoch=2)
+    unit.cycle(3, rx=sync, tx=request)
+    assert unit.pulses == ("stale_epoch", "stale_epoch")
+    assert unit.counters["stale_epoch"] == 2
 
 
 def test_two_step_pairing_and_counters():
@@ -661,6 +693,7 @@ def test_step_normalization():
     assert s.step_for_offset(1, 2) == s.Step(-1, SECOND - 1, 0xFFFF_0000, 2)
     assert s.step_for_offset(-(2 * SECOND + 5) * NS - 3, 0) == s.Step(2, 5, 3 << 16, 0)
     assert s.step_for_offset(((1 << 31) - 1) * NS, 0).sec == -3
+    assert s.step_for_offset(-(1 << 48) + NS - (1 << 47), 0).sec == 6
     assert s.step_for_offset(0, 0) == s.Step(0, 0, 0, 0)
     assert s.step_for_far(37, 250, 1) == s.Step(-38, SECOND - 250, 0, 1)
     assert s.step_for_far(-5, 0, 1) == s.Step(5, 0, 0, 1)
@@ -675,8 +708,8 @@ def test_unlocked_steps_then_pi_before_filter():
     assert servo.events == {"sample_taken", "step"}
 
     results = servo.process(sample_near(1_000), 0, 0)
-    proportional = (25_670 * 1_000 * NS) >> 24
-    integral_step = (11_001 * 1_000 * NS) >> 24
+    proportional = (s.KP_RESET * 1_000 * NS) >> 24
+    integral_step = (s.KI_RESET * 1_000 * NS) >> 24
     assert servo.integral == -integral_step
     assert results == [s.FreqUpdate(-integral_step - proportional, 0)]
     assert servo.state == s.UNLOCKED
@@ -783,7 +816,7 @@ def test_input_slot():
     assert servo.waiting is None and servo.events == frozenset()
 
     servo.set_enable(True, 0x7FFF_FFFF)
-    assert servo.integral == 0x7FFF_FFFF
+    assert servo.integral == 1 << 24
     servo.receive(sample_near(1), 0)
     servo.receive(sample_near(2), 0)
     assert servo.events == {"sample_replaced"} and servo.waiting.value == 2 * NS
