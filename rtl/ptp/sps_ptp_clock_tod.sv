@@ -206,10 +206,12 @@ module sps_ptp_clock_tod
   `SPS_ASSERT(a_next_ns_below_second, next_q.ns < NS_PER_SEC)
   `SPS_ASSERT(a_add_ns_below_second, add_q.ns < NS_PER_SEC)
 
-  `SPS_ASSERT(a_sys_advance, sys_q == $past(sys_q) + SYS_W'($past(inc_now_q)))
+  `SPS_ASSERT(a_sys_advance, $past(rst_ni) |-> sys_q == $past(sys_q) + SYS_W'($past(inc_now_q)))
 
-  `SPS_ASSERT(a_increment_applied, inc_now_q == $past(inc_i, 2))
-  `SPS_ASSERT(a_tod_follows_next, (tod_q == $past(next_q)) && (epoch_q == $past(epoch_next_q)))
+  `SPS_ASSERT(a_increment_applied, $past(rst_ni) && $past(rst_ni, 2) |-> inc_now_q == $past
+                                   (inc_i, 2))
+  `SPS_ASSERT(a_tod_follows_next, $past(rst_ni) |-> (tod_q == $past(next_q)) && (epoch_q == $past
+                                  (epoch_next_q)))
   `SPS_ASSERT(a_epoch_moves_on_jump, (epoch_q != $past(epoch_q)) |-> step_q)
 
   `SPS_ASSERT_KNOWN(a_time_known, {time_o, time_next_o, sys_time_o})

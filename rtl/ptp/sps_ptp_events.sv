@@ -33,6 +33,8 @@ module sps_ptp_events
   // Inputs
   // ===========================================================================
 
+  logic [EXT_INPUTS-1:0] hits;
+
   for (genvar input_index = 0; input_index < EXT_INPUTS; input_index++) begin : g_input
 
     // Edge and ToD of its cycle. A line that is high out of reset makes no
@@ -120,16 +122,24 @@ module sps_ptp_events
 
     assign record_valid_o[input_index] = record_valid_q;
     assign record_o[input_index]       = record_q;
+    assign hits[input_index]           = hit_q;
 
     // =========================================================================
     // Assertions
     // =========================================================================
 
     `SPS_ASSERT(a_stamp_ns_below_second, hit_q |-> stamp.ns < NS_PER_SEC)
-    `SPS_ASSERT(a_record_follows_edge, record_valid_q |-> $past(hit_q))
     `SPS_COVER(c_stamp_borrow, hit_q && below)
     `SPS_COVER(c_stamp_carry, hit_q && over)
 
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Kept outside the generate loop, where the simulator shares one sampled
+  // copy of $past between the loop's iterations
+  `SPS_ASSERT(a_record_follows_edge, $past(rst_ni) |-> (record_valid_o == $past(hits)))
 
 endmodule

@@ -72,7 +72,7 @@ module sps_ptp_perout
   endfunction
 
   // Whole seconds of the period by comparison with their multiples, and a
-  // fraction num / den that is dropped unless num is below den
+  // fraction num / den that becomes 0 / 1 unless num is below den
   function automatic period_t split_period(input logic [PERIOD_NS_W-1:0] period_ns,
                                            input logic [PART_W-1:0] num,
                                            input logic [PART_W-1:0] den);
@@ -90,7 +90,7 @@ module sps_ptp_perout
       period.den = den;
     end else begin
       period.num = '0;
-      period.den = '0;
+      period.den = PART_W'(1);
     end
     return period;
   endfunction
