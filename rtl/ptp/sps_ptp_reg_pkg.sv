@@ -14,6 +14,9 @@ package sps_ptp_reg_pkg;
   localparam logic [15:0] PREG_IRQ_STATUS       = 16'h0010;
   localparam logic [15:0] PREG_IRQ_MASK         = 16'h0014;
 
+  // CONFIG holds the number of ports
+  localparam int unsigned CONFIG_PORTS_LSB      = 0;
+
   // ===========================================================================
   // Clock
   // ===========================================================================
@@ -37,6 +40,9 @@ package sps_ptp_reg_pkg;
   localparam logic [15:0] PREG_SNAP_SYS_FRAC    = 16'h0060;
   localparam logic [15:0] PREG_PPS_WIDTH        = 16'h0070;
 
+  // CLOCK_CMD takes a ptp_clock_cmd_e code in bits 1:0
+  localparam int unsigned CLOCK_CMD_CODE_LSB    = 0;
+
   // ===========================================================================
   // Periodic output and external events
   // ===========================================================================
@@ -53,6 +59,14 @@ package sps_ptp_reg_pkg;
   localparam logic [15:0] PREG_EXT_CORR0_HI     = 16'h00A8;
   localparam logic [15:0] PREG_EXT_CORR1_LO     = 16'h00AC;
   localparam logic [15:0] PREG_EXT_CORR1_HI     = 16'h00B0;
+
+  // PEROUT_CTRL: ARM and DISARM written, ARMED read
+  localparam int unsigned PEROUT_CTRL_ARM       = 0;
+  localparam int unsigned PEROUT_CTRL_DISARM    = 1;
+  localparam int unsigned PEROUT_CTRL_ARMED     = 0;
+  localparam int unsigned PEROUT_FRAC_NUM_LSB   = 0;
+  localparam int unsigned PEROUT_FRAC_DEN_LSB   = 16;
+  localparam int unsigned EXT_CTRL_ENABLE_LSB   = 0;
 
   // ===========================================================================
   // Ports, 0x20 apart
@@ -108,12 +122,28 @@ package sps_ptp_reg_pkg;
   localparam int unsigned SERVO_CTRL_ENABLE       = 0;
   localparam int unsigned SERVO_CTRL_STEP_IN_LOCK = 1;
 
+  // SERVO_SHIFT and SERVO_STATUS fields
+  localparam int unsigned SERVO_SHIFT_GAIN_LSB  = 0;
+  localparam int unsigned SERVO_SHIFT_FILTER_LSB = 8;
+  localparam int unsigned SERVO_STATUS_STATE_LSB = 0;
+  localparam int unsigned SERVO_STATUS_LOADED   = 3;
+
   // ===========================================================================
   // Record readout
   // ===========================================================================
 
   localparam logic [15:0] PREG_RECORD_WORD0     = 16'h0300;
   localparam logic [15:0] PREG_RECORD_STATUS    = 16'h0320;
+
+  // Record word 0 and 1 fields, and RECORD_STATUS
+  localparam int unsigned RECORD_VALID          = 31;
+  localparam int unsigned RECORD_SOURCE_LSB     = 20;
+  localparam int unsigned RECORD_INDEX_LSB      = 16;
+  localparam int unsigned RECORD_DOMAIN_LSB     = 8;
+  localparam int unsigned RECORD_MSG_TYPE_LSB   = 0;
+  localparam int unsigned RECORD_PORT_NUMBER_LSB = 16;
+  localparam int unsigned RECORD_SEQ_ID_LSB     = 0;
+  localparam int unsigned RECORD_STATUS_COUNT_LSB = 0;
 
   // ===========================================================================
   // Counters, 32-bit saturating, cleared by a write
@@ -191,14 +221,15 @@ package sps_ptp_reg_pkg;
   localparam logic [31:0] PTP_ID_VALUE          = 32'h5054_5031;
   localparam logic [31:0] PTP_VERSION_VALUE     = 32'h0001_0000;
   localparam logic [31:0] PPS_WIDTH_RESET       = 32'd48_000;
+  localparam logic [31:0] FREQ_MAX_RESET        = 32'h0100_0000;
   localparam logic [31:0] SERVO_KP_RESET        = 32'd25_655;
   localparam logic [31:0] SERVO_KI_RESET        = 32'd10_995;
-  localparam logic [31:0] SERVO_SHIFT_RESET     = {21'd0, 3'd3, 2'd0, 6'd24};
+  localparam logic [31:0] SERVO_SHIFT_RESET     = {21'd0, 3'd2, 2'd0, 6'd24};
   localparam logic [31:0] STEP_THRESHOLD_RESET  = 32'd20_000;
   localparam logic [31:0] LOCK_THRESHOLD_RESET  = 32'd100;
   localparam logic [31:0] UNLOCK_THRESHOLD_RESET = 32'd1_000;
   localparam logic [31:0] OUTLIER_THRESHOLD_RESET = 32'd1_000;
-  localparam logic [31:0] LOCK_COUNT_RESET      = 32'd8;
+  localparam logic [31:0] LOCK_COUNT_RESET      = 32'd16;
   localparam logic [31:0] HOLDOVER_TIMEOUT_RESET = 32'd1_953_125;
 
 endpackage
