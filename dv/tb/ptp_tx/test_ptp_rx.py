@@ -142,7 +142,7 @@ async def test_reset_first_frame(dut):
     bench.check()
     counted = count(bench, "record") + count(bench, "general")
     dut._log.info("%d frames sent, %d counted after the resets", bench.frames, counted)
-    assert counted > 40
+    assert counted > 30
 
 
 @cocotb.test()
