@@ -721,7 +721,7 @@ module sps_ptp_servo
       events_q.delay_negative  <= decide && event_negative;
       events_q.far_sample      <= decide && event_far;
       events_q.step            <= decide && decide_step;
-      events_q.state_change    <= state_d != state_q;
+      events_q.state_change    <= (state_d != state_q) || (disable_apply && enable_apply);
       events_q.unlock          <= decide && event_unlock;
     end
   end
