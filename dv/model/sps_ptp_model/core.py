@@ -62,6 +62,7 @@ class PtpCore:
                              for _ in range(ports)]
         self.pending = defaultdict(list)
         self.produced = defaultdict(list)
+        self.offered_cycle = defaultdict(list)
         self.servo_enabled = False
         self.last_epoch = 0
         self.errors = []
@@ -185,6 +186,7 @@ class PtpCore:
 
     def _offer_record(self, number, record):
         self.produced[number].append(record)
+        self.offered_cycle[number].append(self.clock.cycle)
         if not self.records.offer(number, record):
             self.irq.set(r.IRQ_RECORD_DROP)
             if number < self.ports:

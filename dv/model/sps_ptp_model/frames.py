@@ -13,7 +13,7 @@ from . import parser as ptp
 MESSAGE_LENGTH = {
     ptp.SYNC: 44, ptp.DELAY_REQ: 44, ptp.PDELAY_REQ: 54, ptp.PDELAY_RESP: 54,
     ptp.FOLLOW_UP: 44, ptp.DELAY_RESP: 54, ptp.PDELAY_RESP_FOLLOW_UP: 54, ptp.ANNOUNCE: 64,
-    ptp.SIGNALING: 44, ptp.MANAGEMENT: 48,
+    ptp.SIGNALING: 44, ptp.MANAGEMENT: 54,
 }
 ALL_TYPES = tuple(MESSAGE_LENGTH)
 EVENT_TYPES = (ptp.SYNC, ptp.DELAY_REQ, ptp.PDELAY_REQ, ptp.PDELAY_RESP)
@@ -34,7 +34,10 @@ def message(msg_type, seq_id=0, domain=0, two_step=False, correction=0, clock_id
     data = bytearray(bytes(header)[:34])
     data += (body_sec & ((1 << 48) - 1)).to_bytes(6, "big") + (body_ns & 0xFFFF_FFFF).to_bytes(4, "big")
     size = MESSAGE_LENGTH.get(msg_type, 44)
-    if size >= 54:
+    if msg_type == ptp.MANAGEMENT:
+        # Hops and a GET action, then a NULL_PTP_MANAGEMENT TLV
+        data += bytes(4) + bytes.fromhex("000100022000")
+    elif size >= 54:
         data += (requesting & ((1 << 80) - 1)).to_bytes(10, "big")
     data += bytes(max(0, size - len(data))) + bytes(padding)
     data[2:4] = (len(data) if length is None else length).to_bytes(2, "big")

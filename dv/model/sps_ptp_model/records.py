@@ -120,6 +120,14 @@ class Records:
         self.latch = self.queue.popleft() if self.queue else None
         return self.latch
 
+    def remove(self, record, skipped=()):
+        """Take out a record that was read elsewhere, with the ones skipped before it."""
+        for item in list(skipped) + [record]:
+            for queue in [self.queue] + self.queues:
+                if any(entry is item for entry in queue):
+                    queue.remove(next(entry for entry in queue if entry is item))
+                    break
+
     def word(self, index):
         return record_words(self.latch)[index]
 
