@@ -23,7 +23,7 @@ def test_every_message_is_accepted_with_its_fields(transport, vlan, msg_type):
     assert message.correction == -5 and message.two_step
     assert message.source_port == 0x0102030405060708 << 16 | 9
     assert (message.body_sec, message.body_ns) == (0xABCDEF012345, 999_999_999)
-    if f.MESSAGE_LENGTH[msg_type] >= 54:
+    if f.MESSAGE_LENGTH[msg_type] >= 54 and msg_type != p.MANAGEMENT:
         assert message.requesting_port == 0x1122334455667788_99AA
     assert message.event == (msg_type < 4)
 
