@@ -276,7 +276,7 @@ register with bits 31:0 and a HI register with the bits above.
      - CLOCK_CMD
      - WO
      - 0
-     - [1:0] 0 SET, 1 STEP, 2 FREQ, 3 SNAPSHOT (Section 4.4)
+     - [1:0] CMD, 0 SET, 1 STEP, 2 FREQ, 3 SNAPSHOT (Section 4.4)
    * - 0x024
      - CLOCK_SEC_HI
      - RW
@@ -317,6 +317,7 @@ register with bits 31:0 and a HI register with the bits above.
      - RW
      - 0x01000000
      - [24:0] largest magnitude of the frequency word, at most 2^24
+       (a larger value is refused)
    * - 0x044
      - EPOCH
      - RO
@@ -391,7 +392,7 @@ register with bits 31:0 and a HI register with the bits above.
      - PEROUT_PERIOD_FRAC
      - RW
      - 0
-     - [15:0] NUM, [31:16] DEN of the period's fraction
+     - [15:0] NUM, [31:16] DEN, fraction of the period
    * - 0x098
      - PEROUT_WIDTH
      - RW
@@ -457,7 +458,7 @@ register with bits 31:0 and a HI register with the bits above.
      - SLAVE_PORT
      - RW
      - 0
-     - [2:0] port of the matcher
+     - [2:0] port of the matcher, below PORTS (a larger value is refused)
    * - 0x208
      - DOMAIN
      - RW
@@ -496,18 +497,18 @@ register with bits 31:0 and a HI register with the bits above.
    * - 0x224
      - SERVO_KP
      - RW
-     - 25,670
+     - 25,655
      - [15:0] proportional gain kp
    * - 0x228
      - SERVO_KI
      - RW
-     - 11,001
+     - 10,995
      - [15:0] integral gain ki
    * - 0x22C
      - SERVO_SHIFT
      - RW
-     - 0x00000318
-     - [5:0] GAIN_SHIFT S (24), [10:8] FILTER_SHIFT F (3)
+     - 0x00000218
+     - [5:0] GAIN_SHIFT S (24 at reset), [10:8] FILTER_SHIFT F (2 at reset)
    * - 0x230
      - STEP_THRESHOLD
      - RW
@@ -531,7 +532,7 @@ register with bits 31:0 and a HI register with the bits above.
    * - 0x240
      - LOCK_COUNT
      - RW
-     - 8
+     - 16
      - [7:0] offsets within the lock threshold needed for LOCKED
    * - 0x244
      - HOLDOVER_TIMEOUT
@@ -558,7 +559,8 @@ register with bits 31:0 and a HI register with the bits above.
      - SERVO_OFFSET_LO
      - RO
      - 0
-     - [31:0] last offset bits 31:0
+     - [31:0] last offset bits 31:0, as held by the last read of
+       SERVO_OFFSET_HI
    * - 0x26C
      - SERVO_DELAY_HI
      - RO
@@ -568,7 +570,8 @@ register with bits 31:0 and a HI register with the bits above.
      - SERVO_DELAY_LO
      - RO
      - 0
-     - [31:0] delay D of the last offset, bits 31:0
+     - [31:0] delay D of the last offset, bits 31:0, as held by the last
+       read of SERVO_DELAY_HI
    * - 0x274
      - SERVO_FREQ
      - RO
@@ -598,7 +601,7 @@ register with bits 31:0 and a HI register with the bits above.
      - core counter i
      - RW
      - 0
-     - [31:0] count, i = 0 to 18 (Section 5)
+     - [31:0] count, i = 0 to 19 (Section 5)
 
 4.2 Access rules
 ----------------
@@ -607,16 +610,30 @@ Bits 1:0 of the address and ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are
 ignored. The write strobes select the bytes of a read-write register that a
 write replaces, and the bits of IRQ_STATUS that it may clear. A write to
 CLOCK_CMD or PEROUT_CTRL acts only when strobe 0 is set. A write to a
-read-only register or field is ignored and answered with OKAY, and a read of
-CLOCK_CMD returns 0. An offset that holds no register, including the
-registers and counters of ports p ≥ PORTS, is answered with SLVERR, and a
-read of it returns 0.
+read-only register or field, including the record words, is ignored and
+answered with OKAY. A read of CLOCK_CMD returns 0. An offset that holds no
+register, including the registers and counters of ports p ≥ PORTS, is
+answered with SLVERR, and a read of it returns 0.
 
-A register access is answered only after its effect is visible to the
-units. Configuration registers apply to the frames, samples and cycles that
-follow the write, and a frame already inside a port may still use the
-previous value. The port configuration should be changed only while the
-port carries no PTP traffic.
+The writes below are refused. A refused write is answered with SLVERR and
+has no effect.
+
+- CLOCK_CMD SET or STEP while CLOCK_NS is 10^9 or more.
+- CLOCK_CMD FREQ while SERVO_CTRL.ENABLE is set.
+- FREQ_MAX above 2^24.
+- SLAVE_PORT of PORTS or more.
+- PEROUT_CTRL with ARM set, when DISARM is also set, when NUM is not zero and
+  not below DEN, when PEROUT_PERIOD_NS and NUM are both zero, or when
+  PEROUT_NS is 10^9 or more.
+
+A register write takes effect in the cycle in which ``s_axil_bvalid_o``
+rises, which is the write's command cycle (Section 4.4). A read waits for a
+write that the slave performs in the same cycle, so a read and a write of
+one register presented together return the written value. SERVO_OFFSET_LO
+and SERVO_DELAY_LO hold the low half of the value as it was when the HI
+register was last read, so software reads HI first and LO second and gets
+one value. The port configuration should be changed only while the port
+carries no PTP traffic.
 
 4.3 Port configuration
 ----------------------
@@ -637,8 +654,8 @@ first beat, in either direction.
 ------------------
 
 A write to CLOCK_CMD issues one command to the clock. The command reaches
-the clock in the command cycle k, which is the cycle in which
-``s_axil_bvalid_o`` of the write rises. Servo results reach the clock in a
+the clock in the command cycle k, the cycle in which ``s_axil_bvalid_o`` of
+the write rises. Servo results reach the clock in a
 command cycle of their own (Section 12.9). The commands are listed below
 with their effect.
 
@@ -651,14 +668,14 @@ Command     Action
             CLOCK_SEC read as signed 48-bit seconds, plus CLOCK_NS and
             CLOCK_FRAC (Section 7.3). The epoch is incremented.
 2 FREQ      The frequency word W becomes FREQ, and inc(k + 4) is the first
-            increment that uses it.
+            increment that uses it. Refused while SERVO_CTRL.ENABLE is set.
 3 SNAPSHOT  SNAP_SEC, SNAP_NS and SNAP_FRAC take ToD(k + 1), and SNAP_SYS
-            takes the system time of cycle k + 1.
+            takes the system time of cycle k + 1. Any read issued after the
+            write response returns them.
 =========== ================================================================
 
 A SET or STEP is therefore applied in cycle a = k + 3 in the terms of
-Section 7.3. A CLOCK_NS of 10^9 or more (up to 2^30 − 1) is taken as that
-many nanoseconds and carries one second. A STEP by −1.5 ns, for example, is
+Section 7.3, and SW_STEPS counts it. A STEP by −1.5 ns, for example, is
 written as seconds 0xFFFF_FFFFFFFF, nanoseconds 999,999,998 and fraction
 0x80000000. A snapshot is the way to read the ToD and the system time of one
 cycle together, and so to learn their offset.
@@ -666,8 +683,9 @@ cycle together, and so to learn their offset.
 5 Counters
 ==========
 
-Counters are 32 bits wide, saturate at 0xFFFFFFFF and are cleared to zero by
-any write to them, whatever the data and strobes. The counters of each port
+Counters are 32 bits wide, saturate at 0xFFFFFFFF and are cleared by any
+write to them, whatever the data and strobes. An event in the cycle of the
+clear is kept, so the counter then reads 1. The counters of each port
 are listed below, at 0x400 + 0x40p + 4i.
 
 ===== ===================== ===================================================
@@ -712,6 +730,8 @@ Index Name                  Counts
 16    STEP_OVERRIDDEN       Servo steps dropped for a software SET or STEP
 17    SW_STEPS              Software SET and STEP commands applied
 18    SAMPLE_STALE          Samples dropped for an epoch change
+19    BAD_ORIGIN            Syncs and Follow_Ups with a nanosecondsField of
+                            10^9 or more, not used (Section 11.3)
 ===== ===================== ===================================================
 
 6 Interrupts
@@ -719,7 +739,9 @@ Index Name                  Counts
 
 The bits of IRQ_STATUS are listed below. A bit is set by its event and
 stays set until software writes a 1 to it, except RECORD_READY, which is set
-again in every cycle in which the record queue is not empty.
+again in every cycle in which the record queue is not empty. An event that
+meets the write of a 1 to its bit keeps the bit set. ``irq_o`` is
+registered and follows IRQ_STATUS and IRQ_MASK one cycle later.
 
 === ================ =======================================================
 Bit Name             Set when
@@ -762,8 +784,8 @@ seconds is decided from each cycle's own sum, so the nanoseconds stay below
 
 Software must keep NOMINAL_INC above FREQ_MAX, so the effective increment
 stays positive. NOMINAL_INC is 2 + 0x15555555 / 2^32 ns at reset, which is
-2.0833333330 ns. A write of NOMINAL_INC acts on inc(c) from the fourth cycle
-after its command cycle, as a FREQ command does.
+2.0833333330 ns. A write of NOMINAL_INC or FREQ_MAX with command cycle k
+acts from inc(k + 3) on.
 
 7.2 Frequency word
 ------------------
@@ -830,8 +852,8 @@ The periodic output fires at a target time and then advances the target by
 a period of PEROUT_PERIOD_NS + NUM / DEN ns. A write of PEROUT_CTRL with ARM
 set, whose command cycle is k, captures PEROUT_SEC, PEROUT_NS, the period and
 PEROUT_WIDTH, loads the target with a remainder of zero and sets ARMED from
-cycle k + 2. A start PEROUT_NS of 10^9 or more carries one second. The
-registers can then be changed without effect until the next ARM.
+cycle k + 2. The registers can then be changed without effect until the next ARM, and
+reads of them return the values written.
 
 While ARMED, the output fires for each cycle c, from c = k + 3 on, in which
 ToD(c) is at or beyond the target. The comparison is exact, with the
@@ -846,16 +868,18 @@ sets IRQ_STATUS bit PEROUT_FIRED and advances the target as follows:
    PEROUT_PERIOD_NS split at multiples of 10^9.
 
 The fraction is kept exactly in the remainder, so a frame period of
-1001/30000 s (PERIOD_NS 33,366,666, NUM 2, DEN 3) keeps no drift. When NUM is
-not below DEN, the fraction is taken as zero. A firing while ``perout_o`` is
+1001/30000 s (PERIOD_NS 33,366,666, NUM 2, DEN 3) keeps no drift. The period
+may be up to 2^32 − 1 ns, and Section 4.2 lists the values that an ARM
+refuses. A firing while ``perout_o`` is
 high restarts its width, and a target still in the past after an advance
 fires again in the next cycle. A PEROUT_WIDTH of 0 makes no pulse, but the
 output still fires.
 
 A write with DISARM set, with command cycle k, clears ARMED, and no firing
-occurs for ToD(c) with c ≥ k + 2. A SET or STEP that reaches the clock in
-cycle k disarms the output the same way and sets PEROUT_DISARMED, because the
-target may then lie far in the past or the future. A pulse already under way
+occurs for ToD(c) with c ≥ k + 2. A SET or STEP, from software or from the
+servo, that reaches the clock in cycle k disarms the output the same way,
+because the target may then lie far in the past or the future, and sets
+PEROUT_DISARMED when the output was armed. A pulse already under way
 completes its width. Software re-arms the output. An ARM in the same command
 cycle as a SET or STEP wins, and the output then fires only against the
 stepped ToD.
@@ -873,8 +897,8 @@ with the correction −EXT_CORRn, so the correction is subtracted. The record
 carries messageType 0, domainNumber 0, sourcePortIdentity 0 and, as
 sequenceId, the count of earlier events of that input since reset modulo
 2^16, so the first event carries 0. The event also sets EXT_EVENT. Events of
-a disabled input are not counted, and an input that is high when reset ends
-makes no event until it has been low.
+a disabled input are not counted. An input that is high when reset ends, or
+when it is enabled, makes no event until it has been low.
 
 8 Receive taps
 ==============
@@ -1110,11 +1134,16 @@ The matcher pairs the slave port's messages into samples for the servo. It
 is configured by SLAVE_PORT, DOMAIN, the parent port identity (PARENT_ID and
 PARENT_PORT, the master that the best master clock algorithm chose) and the
 port's own identity (OWN_ID and OWN_PORT). Any write to one of these
-registers clears the matcher and the delay filter (Section 12.8).
+registers clears the matcher and the delay filter (Section 12.8). A write
+with command cycle k applies to the messages that leave the ports in cycle k
+or later, and its clear comes before them.
 
-In each cycle the matcher takes at most one receive message of the slave
-port (Sync, Follow_Up or Delay_Resp) and at most one transmitted Delay_Req of
-the slave port. A receive message is considered only when its domainNumber
+A message reaches the matcher in the cycle after it leaves its port, so in
+each cycle the matcher takes at most one receive message of the slave port
+(Sync, Follow_Up or Delay_Resp) and at most one transmitted Delay_Req of the
+slave port. The matcher handles completed pairs strictly in order, so each
+one sees the waiting messages and the last sync sample as every earlier one
+left them. A receive message is considered only when its domainNumber
 equals DOMAIN and its sourcePortIdentity equals the parent port identity.
 Other messages are foreign, and they are ignored without a count. A
 Delay_Req is considered when its domainNumber equals DOMAIN, and its source
@@ -1123,11 +1152,13 @@ port is not checked.
 11.2 Epoch
 ----------
 
-In a cycle in which the epoch differs from that of the previous cycle, the
-matcher first clears its waiting Sync, its last sync sample and its waiting
-Delay_Req, and then judges any message of that cycle. A Sync or Delay_Req
-whose local timestamp carries an epoch other than the current one is
-dropped and counted in STALE_EPOCH, so no sample spans a step. Follow_Up and
+The matcher uses the epoch E(c) of the cycle c in which a message reaches
+it. In a cycle in which the epoch differs from that of the previous cycle,
+the matcher first clears its waiting Sync, its last sync sample and its
+waiting Delay_Req, and then judges any message of that cycle. A considered
+Sync or Delay_Req whose local timestamp carries an epoch other than E(c) is
+dropped and counted in STALE_EPOCH, so no sample spans a step. When both
+occur in one cycle, STALE_EPOCH counts both. Follow_Up and
 Delay_Resp carry no local time and are not checked against the epoch.
 
 11.3 Sync and Follow_Up
@@ -1142,10 +1173,14 @@ the waiting Sync completes it with t1 its preciseOriginTimestamp and
 c = c1 + its correctionField, modulo 2^64, and the waiting Sync is cleared.
 Any other Follow_Up is dropped and counted in FOLLOW_UP_UNMATCHED.
 
-A completed Sync gives the sync sample ms = diff(t2, t1, c) of Section 11.5.
-A near ms is kept as the last sync sample, replacing the previous one, and a
-far ms clears the last sync sample. In both cases a sync sample with the
-epoch of the Sync's timestamp goes to the servo and counts in SYNC_SAMPLES.
+A Sync that would complete with a nanosecondsField of t1 of 10^9 or more
+gives no sample and counts in BAD_ORIGIN. The one-step Sync still replaces
+the waiting Sync, the Follow_Up still clears it, and the last sync sample is
+kept. Every other completed Sync gives the sync sample ms = diff(t2, t1, c)
+of Section 11.5. A near ms is kept as the last sync sample, replacing the
+previous one, and a far ms clears the last sync sample. In both cases a sync
+sample with the epoch of the Sync's timestamp goes to the servo and counts
+in SYNC_SAMPLES.
 
 11.4 Delay_Req and Delay_Resp
 -----------------------------
@@ -1170,7 +1205,8 @@ and c4 the correctionField of the Delay_Resp, as follows:
 
 A near sm gives the delay sample (ms_last + sm) >>> 1, with the sum formed
 in 65 bits, and a far sm a delay sample marked far. Either goes to the servo
-with the epoch of the Delay_Req and counts in DELAY_SAMPLES.
+with the epoch of the Delay_Req and counts in DELAY_SAMPLES. The
+nanosecondsField of t4 is not checked.
 
 11.5 Difference of two PTP times
 --------------------------------
@@ -1191,7 +1227,10 @@ used.
    with (fs, fn). Otherwise it is near with the value v.
 
 A sample sent to the servo holds its kind (sync or delay), the far flag, the
-near value, fs, fn and its epoch.
+near value, fs, fn and its epoch. The fields that do not apply are zero: the
+value of a far sample, and fs and fn of a near sample and of every delay
+sample. A sample leaves the matcher in the ninth cycle after the message
+that completes it reaches the matcher, and it is counted in that cycle.
 
 12 Servo
 ========
@@ -1224,13 +1263,17 @@ last_sync_time  64     ``sys_time_o`` when the last sync sample was taken
 12.2 Sample input
 -----------------
 
-The servo holds one waiting sample. A sample that arrives while one waits
-replaces it, counted in SAMPLE_REPLACED. The servo takes the waiting sample
-when it is idle and at least 64 cycles have passed since it took the
-previous one, and counts it in SERVO_SAMPLES. In a cycle in which the epoch
+The servo holds one waiting sample, from the cycle after the sample leaves
+the matcher. A sample that arrives while one waits and is not taken in that
+cycle replaces it, counted in SAMPLE_REPLACED. The servo takes the waiting
+sample in the first cycle t in which it is idle, at least 64 cycles have
+passed since it took the previous one, its state is not DISABLED and no
+clear, enable or disable is waiting to be applied (Section 12.8). It counts
+the sample in SERVO_SAMPLES. A sample stays in processing for 11 cycles
+after its take, and the servo is idle otherwise. In a cycle in which the epoch
 changes, the waiting sample is dropped and counted in SAMPLE_STALE, and a
-sample whose epoch differs from the current epoch when it is taken is
-dropped and counted the same way. While DISABLED the servo takes no sample
+sample whose epoch differs from E(t) is dropped at the take and counted the
+same way. While DISABLED the servo takes no sample
 and discards those that arrive, without a count.
 
 12.3 Delay samples
@@ -1314,8 +1357,8 @@ time ahead of the parent) thus lowers the frequency word.
 ----------
 
 A step by −offset is formed from v = −offset (64 bits, no overflow since
-\|offset\| < 2^48) as follows. n = v >>> 16 is the whole ns and v mod 2^16
-the fraction. The seconds sec, from −3 to 2, are chosen so that
+\|offset\| < 2^49) as follows. n = v >>> 16 is the whole ns and v mod 2^16
+the fraction. The seconds are sec = ⌊n / 10^9⌋, between −3 and 6, so that
 ns = n − sec × 10^9 lies in [0, 10^9). The step sent is seconds sec (48-bit
 two's complement), nanoseconds ns and fraction (v mod 2^16) × 2^16, with the
 epoch of the sample.
@@ -1335,8 +1378,10 @@ In LOCKING or LOCKED, when
     (sys_time_o − last_sync_time) mod 2^64 ≥ HOLDOVER_TIMEOUT × 2^26
 
 the state becomes HOLDOVER and the servo sends a frequency update with
-f = i and the current epoch. The comparison is modular, so it holds across
-the wrap of the system time. In HOLDOVER nothing else changes the frequency
+f = i. The comparison is modular, so it holds across the wrap of the system
+time. When ``sys_time_o`` of cycle c first meets the condition, the state is
+HOLDOVER from cycle c + 4, and the update reaches the clock in cycle c + 4
+with the epoch E(c + 4). The servo enters HOLDOVER only while it is idle. In HOLDOVER nothing else changes the frequency
 word until the next sync sample, which returns the servo to LOCKING.
 
 12.8 Clear, enable and disable
@@ -1347,12 +1392,16 @@ OWN_ID_HI, OWN_ID_LO or OWN_PORT clears the matcher (waiting Sync, last sync
 sample and waiting Delay_Req), clears the filter (loaded = 0,
 reject_run = 0), drops the waiting sample without a count and sets
 lock_run = beyond_run = 0. Unless the servo is DISABLED, its state becomes
-UNLOCKED. The integral term i is kept.
+UNLOCKED. The integral term i is kept. The clear reaches the servo in the
+cycle after the command cycle of the write.
 
-Clearing SERVO_CTRL.ENABLE sets the state DISABLED. A sample being
-processed finishes, and the clock drops its results. Setting ENABLE sets the
+Clearing SERVO_CTRL.ENABLE sets the state DISABLED. Setting ENABLE sets the
 state UNLOCKED, clears the filter, loads i with the clock's current frequency
-word W (the one software wrote) and sets lock_run = beyond_run = 0.
+word W (the one software wrote) clamped to [−M, M], and sets
+lock_run = beyond_run = 0. A clear, enable or disable that arrives while a
+sample is in processing waits until the processing ends, and the sample
+finishes normally. The clock drops the results of a sample that finishes
+after ENABLE has been cleared.
 
 12.9 Results at the clock
 -------------------------
@@ -1365,7 +1414,9 @@ SERVO_CTRL.ENABLE is set. Otherwise it is dropped and counted in
 RESULT_STALE. A servo result in flight therefore never lands after a
 software SET or STEP, or after the servo has been disabled. An applied servo
 step is applied in cycle k + 3 and increments the epoch like a software
-step, and an applied frequency update is used from inc(k + 4) on.
+step, and an applied frequency update is used from inc(k + 4) on. For a
+sample taken in cycle t, a step reaches the clock in cycle t + 5 and a
+frequency update in cycle t + 11.
 
 12.10 Default gains
 -------------------
@@ -1373,9 +1424,11 @@ step, and an applied frequency update is used from inc(k + 4) on.
 The reset values of the gains suit a Sync interval of 1/16 s, N = 30,000,000
 cycles at 480 MHz. A frequency word that corrects an offset of x ns within
 one interval is x × 2^32 / N, so a gain g of a full correction per interval
-needs kp = g × 2^(16 + S) / N. The reset values (S = 24, kp = 25,670,
-ki = 11,001) are 0.70 and 0.30 of a full correction per interval, and the
-filter shift F = 3 averages the delay over about eight samples.
+needs kp = g × 2^(16 + S) / N, which is g × 36,650.4 at S = 24. The reset
+values kp = 25,655 and ki = 10,995 are these products for g = 0.7 and 0.3,
+rounded to the nearest integer. The filter shift F = 2 moves the delay
+filter a quarter of the way to each accepted sample, and LOCK_COUNT = 16
+asks for one second of offsets within the lock threshold at this interval.
 
 For another interval of N' cycles, kp and ki scale with N / N' at the same
 S, or S is lowered by log2(N / N') for the same kp and ki. For a Sync every
@@ -1405,7 +1458,8 @@ or resource, or states that their order is free.
        cycle. Later results of that epoch are dropped.
    * - A software FREQ and a servo frequency update that reach the clock in
        the same cycle
-     - The software word is applied. The servo update is dropped and counted
+     - FREQ is accepted only while SERVO_CTRL.ENABLE is clear, so the
+       software word is applied, and the servo update is dropped and counted
        in RESULT_STALE.
    * - A step or write and a timestamp in the same cycle
      - The timestamp uses the ToD and the epoch before the step. From the next
@@ -1418,12 +1472,21 @@ or resource, or states that their order is free.
    * - An epoch change and a Sync or Delay_Req in the same cycle
      - The matcher clears first and then judges the message against the new
        epoch.
-   * - A configuration write that clears the matcher and a message in the
-       same cycle
-     - The clear acts first, and the message is judged against the new
+   * - A stale Sync and a stale Delay_Req at the matcher in the same cycle
+     - Both are counted in STALE_EPOCH.
+   * - A write that clears the matcher and messages leaving the ports in its
+       command cycle
+     - The clear acts first, and those messages are judged against the new
        configuration.
    * - A new sample while one waits in the servo
-     - The newer one replaces the waiting one, counted in SAMPLE_REPLACED.
+     - The newer one replaces the waiting one, counted in SAMPLE_REPLACED,
+       unless the waiting one is taken in that cycle.
+   * - A clear, enable or disable while a sample is in processing
+     - Applied when the processing ends. The sample finishes with the state
+       before it.
+   * - The holdover timeout and the take of a sync sample in the same cycle
+     - The servo enters HOLDOVER and sends f = i, and the sample then returns
+       it to LOCKING.
    * - Records of several sources in the same cycle
      - All enter their source queues. Their order in the record queue is
        free, and the order of each source is kept.
@@ -1434,9 +1497,11 @@ or resource, or states that their order is free.
      - The output is disarmed before the new ToD takes effect (Section 7.6)
        and PEROUT_DISARMED is set. A pulse already under way completes its
        width. An ARM in the same command cycle as the SET or STEP wins.
-   * - A write to a counter and an increment of it in the same cycle
-     - The counter is cleared and the increment of that cycle is counted,
-       so the counter reads 1.
+   * - ARM and DISARM in one write of PEROUT_CTRL
+     - Refused with SLVERR.
+   * - A write to a counter and an event of it in the same cycle
+     - The counter is cleared and the event is counted, so the counter reads
+       1.
    * - An event that sets an IRQ_STATUS bit and a write of 1 that clears it,
        in the same cycle
      - The bit stays set.
