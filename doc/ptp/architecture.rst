@@ -170,28 +170,55 @@ drops beats up to the first ``tlast``.
 
 Each source has a queue of four records in flops, so that an event message
 on every port in one cycle is kept. A round-robin arbiter moves one record
-per cycle from the source queues into the record queue, a 1R1W RAM of 256
-records behind the RAM wrapper. The registers hold the head record in a
-latch, so the eight words of one record are read without a lock.
+per cycle from the source queues through a staging register into the record
+queue, a 1R1W RAM of 256 records behind the RAM wrapper. The RAM's read
+register holds the head of the queue, and a read of record word 0 copies the
+head into the latch in the registers and pops it in the next cycle, before
+another read can arrive. The other seven words are read from the latch, so
+one record is read without a lock.
 
 6 Matcher and servo
 ===================
 
-The matcher sees at most one receive message and one Delay_Req per cycle. It
-forms each difference of PTP times as signed seconds and nanoseconds, and
-converts only near differences to 48.16 by adding one of a few constant
-multiples of 10^9, so no multiply is needed. Its differences are pipelined
-over a few cycles, which is harmless because slave port messages arrive far
-apart.
+The top registers the messages of the slave port, and the matcher's
+configuration and clear with them, so a change of slave port falls exactly
+between the messages of the old port and those of the new one. The matcher
+pairs messages in its input stage and passes each completed pair down one
+in-order pipeline of seven stages. The pipeline forms each difference of
+PTP times as signed seconds and nanoseconds, folds near seconds into the
+nanoseconds by adding one of a few constant multiples of 10^9, and
+subtracts the corrections in 32-bit halves over two stages. The last sync sample is read and written at the end of
+the pipeline, and a clear travels down it with the pairs, so each pair sees
+the last sync sample that the pairs before it left.
 
-The servo takes at most one sample per 64 cycles and processes it as a
-fixed sequence of steps within that budget. The 16 × 64-bit products of the
-PI update are formed from partial products over several cycles, and every
-division is a shift. Each result carries the epoch of its sample, and the
-clock compares it with the current epoch in the cycle in which it applies
-the result, so a step or write in between drops it.
+The servo takes at most one sample per 64 cycles and processes it in 11
+cycles on a fixed schedule. The offset and its negation are formed in
+32-bit halves, the four thresholds are compared in two stages, and the
+decision of the state machine falls in the fourth cycle, so a step leaves in
+the fifth. Each PI product of a 16-bit gain and the 64-bit offset is formed
+from four 16 × 16 partial products, one per cycle, and the shifted terms are
+clamped to 27 bits before the subtraction, which keeps the saturation exact.
+Clears, enables and disables wait until the servo is idle, so no sample is
+processed with a state changed under it. The holdover test compares the
+system time of three cycles before with the time of the last sync sample,
+split in two 32-bit halves. Each result carries the epoch of its sample, and
+the clock compares it with the epoch that counts every SET and STEP already
+accepted, so a step or write in between drops it.
 
-7 Memories
+7 Registers
+===========
+
+The registers sit behind the AXI4-Lite slave wrapper, which handles one
+write and one read at a time and holds a read back when a write is
+performed in the same cycle. A write acts in the cycle in which its
+response is raised, and a clock command or periodic output command is
+passed to the clock as a one-cycle pulse in that cycle. The values that
+would break an invariant of the clock or the matcher are refused with
+SLVERR in the registers, so the units need no range checks. Counter and
+interrupt events are registered once before they are applied, which keeps
+the wide OR of the event sources out of the counter adders.
+
+8 Memories
 ==========
 
 The memories are listed below. Arrays above 4,096 bits map to SRAM macros.
@@ -202,10 +229,10 @@ Memory                                      Size                              Po
 Record queue                                256 × 207 bits                    1R1W
 Source queues                               (2P + 2) × 4 × 207 bits           flops
 Record latch                                207 bits                          flops
-Counters                                    (13P + 19) × 32 bits              flops
+Counters                                    (13P + 20) × 32 bits              flops
 =========================================== ================================= ==============
 
-8 Clock, reset and timing
+9 Clock, reset and timing
 =========================
 
 The core has one clock, ``clk_i``, at 480 MHz, and one reset released
