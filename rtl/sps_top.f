@@ -24,6 +24,9 @@ merge/sps_merge.sv
 shaper/sps_pqueue.sv
 shaper/sps_shaper_mul.sv
 shaper/sps_shaper_release.sv
+shaper/sps_regulator_issue.sv
+shaper/sps_regulator_pipe.sv
+shaper/sps_regulator_timer.sv
 shaper/sps_regulator.sv
 shaper/sps_scheduler.sv
 shaper/sps_shaper.sv
@@ -34,6 +37,8 @@ playout/sps_play_arbiter.sv
 playout/sps_play_timer.sv
 playout/sps_play_flush.sv
 playout/sps_play_issue.sv
+playout/sps_play_search.sv
+playout/sps_play_output.sv
 playout/sps_playout.sv
 egress/sps_egress_queue.sv
 egress/sps_egress_reader.sv

@@ -50,8 +50,6 @@ module sps_playout
   // Types
   // ===========================================================================
 
-  localparam int unsigned HALF_DL_W = DEADLINE_W / 2;
-
   stage_t                           stage_q       [2:7];
   stage_t                           cur           [1:7];
 
@@ -281,12 +279,9 @@ module sps_playout
 
   play_state_t              state_rd;
   ring_t                    ring_rd;
-  slot_meta_t               meta_rd;
   logic                     state_wr;
   play_state_t              state_wr_data;
   logic                     ring_wr;
-  logic                     meta_rd_en;
-  logic        [SLOT_W-1:0] meta_rd_addr;
 
   assign ring_wr = !init_q || param_valid_i;
 
@@ -314,19 +309,6 @@ module sps_playout
       .wr_en_i  (ring_wr),
       .wr_addr_i(init_q ? param_flow_i : init_flow_q),
       .wr_data_i(init_q ? ring_t'{ring_base: param_i.ring_base, ring_log: param_i.ring_log} : '0)
-  );
-
-  sps_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(SLOT_META_W)
-  ) u_meta_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (meta_rd_en),
-      .rd_addr_i(meta_rd_addr),
-      .rd_data_o(meta_rd),
-      .wr_en_i  (commit_store),
-      .wr_addr_i(cur[7].op.slot),
-      .wr_data_i(slot_meta_t'{deadline: cur[7].op.deadline, length: cur[7].op.length})
   );
 
   // ===========================================================================
@@ -381,118 +363,44 @@ module sps_playout
   end
 
   // ===========================================================================
-  // Stage 4: metadata of the first present slot
+  // Stages 4 to 6: candidate of the search, deadline compare, word fetch
   // ===========================================================================
 
-  logic              found;
-  logic [SLOT_W-1:0] found_slot;
-  logic              s5_found_q;
-  logic [SLOT_W-1:0] s5_slot_q;
-
-  assign meta_rd_en   = found;
-  assign meta_rd_addr = found_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s5_found_q <= 1'b0;
-      s5_slot_q  <= '0;
-    end else begin
-      s5_found_q <= found && stage_q[4].searched;
-      s5_slot_q  <= found_slot;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5: candidate from the search, deadline compare low half
-  // ===========================================================================
-
-  candidate_t                  search;
-  logic       [    SLOT_W-1:0] search_offset;
-  logic       [DEADLINE_W-1:0] deadline5;
-  logic       [   HALF_DL_W:0] due_lo;
-  logic       [ HALF_DL_W-1:0] due_hi0;
-  logic       [ HALF_DL_W-1:0] due_hi1;
-  candidate_t                  s6_search_q;
-  logic                        s6_borrow_q;
-  logic       [           1:0] s6_sign_q;
-
-  assign search_offset = (s5_slot_q - stage_q[5].slot_p) & ring_mask(stage_q[5].ring.ring_log);
-
-  always_comb begin
-    search          = '0;
-    search.valid    = s5_found_q;
-    search.offset   = search_offset;
-    search.seq      = stage_q[5].state.pointer + EXT_W'(search_offset);
-    search.seq_next = stage_q[5].state.pointer + EXT_W'(search_offset) + 1'b1;
-    search.slot     = s5_slot_q;
-    search.length   = meta_rd.length;
-    search.deadline = meta_rd.deadline;
-  end
-
-  // now >= deadline, serially in DEADLINE_W bits. The high half is formed
-  // for both values of the low half's borrow.
-  assign deadline5 = (stage_q[5].op.kind == OP_STORE) ? stage_q[5].op.deadline : meta_rd.deadline;
-  assign due_lo    = {1'b0, now_q[HALF_DL_W-1:0]} - {1'b0, deadline5[HALF_DL_W-1:0]};
-  assign due_hi0   = now_q[DEADLINE_W-1:HALF_DL_W] + ~deadline5[DEADLINE_W-1:HALF_DL_W] + 1'b1;
-  assign due_hi1   = now_q[DEADLINE_W-1:HALF_DL_W] + ~deadline5[DEADLINE_W-1:HALF_DL_W];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s6_search_q <= '0;
-      s6_borrow_q <= 1'b0;
-      s6_sign_q   <= '0;
-    end else begin
-      s6_search_q <= search;
-      s6_borrow_q <= due_lo[HALF_DL_W];
-      s6_sign_q   <= {due_hi1[HALF_DL_W-1], due_hi0[HALF_DL_W-1]};
-    end
-  end
-
-  // ===========================================================================
-  // Stage 6: due, word fetch for the update
-  // ===========================================================================
-
-  logic                         due6;
-  candidate_t                   s7_search_q;
-  logic                         other6;
+  logic                         found;
+  logic       [     SLOT_W-1:0] found_slot;
   logic                         fetch;
   logic       [SLOT_WORD_W-1:0] fetch_word;
+  candidate_t                   s7_search_q;
   logic       [SLOT_WORD_W-1:0] s7_fetch_word_q;
 
-  assign due6 = !s6_sign_q[s6_borrow_q];
-  assign stage_due = stage_q[6].valid && (stage_q[6].op.kind == OP_STORE) && due6;
-  assign other6    = cur[6].other.valid
-                  && (!s6_search_q.valid || (cur[6].other.offset < s6_search_q.offset));
-
-  always_comb begin
-    fetch      = 1'b0;
-    fetch_word = stage_q[6].op.slot[SLOT_W-1:BIT_W];
-    if (stage_q[6].valid) begin
-      case (stage_q[6].op.kind)
-        OP_STORE, OP_FLUSH: begin
-          fetch = 1'b1;
-        end
-        OP_EVAL: begin
-          fetch = stage_q[6].searched && (s6_search_q.valid || other6);
-          fetch_word = other6 ? cur[6].other.slot[SLOT_W-1:BIT_W] : s6_search_q.slot[SLOT_W-1:BIT_W];
-        end
-        default: begin
-          fetch = 1'b0;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s7_search_q     <= '0;
-      s7_fetch_word_q <= '0;
-    end else begin
-      s7_search_q     <= s6_search_q;
-      s7_search_q.due <= due6;
-      s7_fetch_word_q <= fetch_word;
-    end
-  end
+  sps_play_search u_search (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (now_q),
+      .searched4_i     (stage_q[4].searched),
+      .kind5_i         (stage_q[5].op.kind),
+      .deadline5_i     (stage_q[5].op.deadline),
+      .pointer5_i      (stage_q[5].state.pointer),
+      .slot_p5_i       (stage_q[5].slot_p),
+      .ring_log5_i     (stage_q[5].ring.ring_log),
+      .valid6_i        (stage_q[6].valid),
+      .kind6_i         (stage_q[6].op.kind),
+      .word6_i         (stage_q[6].op.slot[SLOT_W-1:BIT_W]),
+      .searched6_i     (stage_q[6].searched),
+      .other6_valid_i  (cur[6].other.valid),
+      .other6_offset_i (cur[6].other.offset),
+      .other6_word_i   (cur[6].other.slot[SLOT_W-1:BIT_W]),
+      .found_i         (found),
+      .found_slot_i    (found_slot),
+      .meta_wr_i       (commit_store),
+      .meta_wr_slot_i  (cur[7].op.slot),
+      .meta_wr_data_i  (slot_meta_t'{deadline: cur[7].op.deadline, length: cur[7].op.length}),
+      .stage_due_o     (stage_due),
+      .fetch_o         (fetch),
+      .fetch_word_o    (fetch_word),
+      .search_o        (s7_search_q),
+      .fetch_word_q_o  (s7_fetch_word_q)
+  );
 
   // ===========================================================================
   // Present plane
@@ -652,113 +560,42 @@ module sps_playout
   assign timer_key   = first7.deadline[KEY_W-1:0];
 
   // ===========================================================================
-  // Slot release
+  // Release, slot release and counters
   // ===========================================================================
 
-  logic  free_push;
-  logic  free_push_ready;
-  free_t free_data;
+  logic count_jump;
+  logic command7;
 
-  always_comb begin
-    free_push = 1'b0;
-    free_data = '0;
-    free_data.flow = cur[7].op.flow;
-    if (store7 && discard) begin
-      free_push         = 1'b1;
-      free_data.ext_seq = cur[7].op.seq;
-      free_data.slot    = cur[7].op.slot;
-      // Only the egress moves B. A number below P was passed by a skip for a
-      // later released packet, whose egress FREE moves B past it.
-      free_data.advance = 1'b0;
-    end else if (flush7 && (flushed != '0)) begin
-      free_push      = 1'b1;
-      free_data.slot = cur[7].op.slot;
-      free_data.word = 1'b1;
-      free_data.mask = flushed;
-    end
-  end
+  assign count_jump = store7 && cur[7].op.jump && old_state.enabled;
+  assign command7   = enable7 || (cur[7].valid && (cur[7].op.kind == OP_FLUSH_END));
 
-  sps_fifo #(
-      .DEPTH(FREE_DEPTH),
-      .WIDTH($bits(free_t))
-  ) u_free_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(free_push),
-      .push_data_i (free_data),
-      .push_ready_o(free_push_ready),
-      .pop_valid_o (free_valid_o),
-      .pop_data_o  (free_o),
-      .pop_ready_i (free_ready_i),
-      .count_o     (free_count)
+  sps_play_output u_output (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .now_i            (now_i),
+      .flow_i           (cur[7].op.flow),
+      .seq_i            (cur[7].op.seq),
+      .slot_i           (cur[7].op.slot),
+      .jump_i           (count_jump),
+      .discard_i        (discard),
+      .flush_i          (flush7),
+      .flushed_i        (flushed),
+      .command_i        (command7),
+      .enable_i         (enable7),
+      .released_i       (released),
+      .release_seq_i    (first7.seq),
+      .release_slot_i   (first7.slot),
+      .release_length_i (first7.length),
+      .release_offset_i (first7.offset),
+      .release_valid_o  (release_valid_o),
+      .release_o        (release_o),
+      .free_valid_o     (free_valid_o),
+      .free_o           (free_o),
+      .free_ready_i     (free_ready_i),
+      .free_count_o     (free_count),
+      .cnt_valid_o      (cnt_valid_o),
+      .cnt_o            (cnt_o)
   );
-
-  // ===========================================================================
-  // Release and counters
-  // ===========================================================================
-
-  logic                      cnt8_valid_q;
-  logic [        FLOW_W-1:0] cnt8_flow_q;
-  logic                      cnt8_jump_q;
-  logic [        LOST_W-1:0] cnt8_skipped_q;
-  logic                      cnt8_discarded_q;
-  logic [SLOT_WORD_BITS-1:0] cnt8_flushed_q;
-  logic                      count_jump;
-  logic [        LOST_W-1:0] count_skipped;
-  logic [SLOT_WORD_BITS-1:0] count_flushed;
-  logic                      command7;
-
-  assign count_jump    = store7 && cur[7].op.jump && old_state.enabled;
-  assign count_skipped = released ? LOST_W'(first7.offset) : '0;
-  assign count_flushed = flush7 ? flushed : '0;
-  assign command7      = enable7 || (cur[7].valid && (cur[7].op.kind == OP_FLUSH_END));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_o <= 1'b0;
-      release_o       <= '0;
-    end else begin
-      release_valid_o        <= released || command7;
-      release_o              <= '0;
-      release_o.flow         <= cur[7].op.flow;
-      release_o.release_time <= now_i;
-      if (released) begin
-        release_o.ext_seq <= first7.seq;
-        release_o.slot    <= first7.slot;
-        release_o.length  <= first7.length;
-      end else begin
-        release_o.is_cmd <= 1'b1;
-        release_o.cmd    <= enable7 ? FLOW_CMD_ENABLE : FLOW_CMD_DISABLE;
-      end
-    end
-  end
-
-  // The flushed count takes a cycle of its own
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt8_valid_q     <= 1'b0;
-      cnt8_flow_q      <= '0;
-      cnt8_jump_q      <= 1'b0;
-      cnt8_skipped_q   <= '0;
-      cnt8_discarded_q <= 1'b0;
-      cnt8_flushed_q   <= '0;
-      cnt_valid_o      <= 1'b0;
-      cnt_o            <= '0;
-    end else begin
-      cnt8_valid_q     <= count_jump || (count_skipped != '0) || discard || (count_flushed != '0);
-      cnt8_flow_q      <= cur[7].op.flow;
-      cnt8_jump_q      <= count_jump;
-      cnt8_skipped_q   <= count_skipped;
-      cnt8_discarded_q <= discard;
-      cnt8_flushed_q   <= count_flushed;
-      cnt_valid_o      <= cnt8_valid_q;
-      cnt_o.flow       <= cnt8_flow_q;
-      cnt_o.ts_jump    <= cnt8_jump_q;
-      cnt_o.skipped    <= cnt8_skipped_q;
-      cnt_o.discarded  <= cnt8_discarded_q;
-      cnt_o.flushed    <= count_bits64(cnt8_flushed_q);
-    end
-  end
 
   // ===========================================================================
   // Assertions
@@ -782,7 +619,6 @@ module sps_playout
   `SPS_ASSERT_KNOWN(a_play_cnt_known, cnt_valid_o)
   `SPS_ASSERT_HANDSHAKE(a_play_written, written_valid_i, written_ready_o, written_i)
   `SPS_ASSERT_HANDSHAKE(a_play_free, free_valid_o, free_ready_i, free_o)
-  `SPS_ASSERT(a_play_free_room, free_push |-> free_push_ready)
 
   // Credit and release
   `SPS_ASSERT(a_play_release_credit, released |-> credit_now)
@@ -804,7 +640,6 @@ module sps_playout
   `SPS_COVER(c_play_skip, released && (first7.offset != '0))
   `SPS_COVER(c_play_late_copy,
              released && cur[7].other.valid && (cur[7].other.offset < s7_search_q.offset))
-  `SPS_COVER(c_play_flush, free_push && free_data.word)
   `SPS_COVER(c_play_restart, commit.restart && commit_store)
 
 endmodule

@@ -106,6 +106,31 @@ package sps_shaper_pkg;
     sched_t               packet;
   } entry_t;
 
+  // Outcome of a flow's test in the regulator pipeline. The keep and reset
+  // fields hold both choices of max{ADT, TDT} of a departure; sel picks one.
+  typedef struct packed {
+    logic                  sel;
+    logic                  ge_keep;
+    logic                  ge_reset;
+    logic                  ge_b;
+    logic [REG_PLACES-1:0] ge_release;
+    logic                  keep_over_b;
+    logic                  reset_over_b;
+    logic                  late_keep;
+    logic                  late_reset;
+    logic                  near_keep;
+    logic                  near_reset;
+    logic                  near_b;
+    logic [REG_PLACES-1:0] near_release;
+    logic [TIME_W-1:0]     g_next;
+    logic [IDD_W-1:0]      idd_keep;
+    logic [IDD_W-1:0]      idd_reset;
+    logic [DUE_W-1:0]      due_keep;
+    logic [DUE_W-1:0]      due_reset;
+    logic [DUE_W-1:0]      due_delta;
+    logic [TIME_W-1:0]     earliest;
+  } reg_test_t;
+
   // Slot of a packet discarded from the regulator
   typedef struct packed {
     logic [EXT_W-1:0]  ext_seq;

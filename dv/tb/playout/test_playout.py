@@ -341,6 +341,8 @@ def test_playout():
                rtl / "playout" / "sps_present_plane.sv",
                rtl / "playout" / "sps_play_flush.sv",
                rtl / "playout" / "sps_play_issue.sv",
+               rtl / "playout" / "sps_play_search.sv",
+               rtl / "playout" / "sps_play_output.sv",
                rtl / "playout" / "sps_playout.sv"]
     runner = get_runner(os.environ.get("SIM", "verilator"))
     runner.build(sources=sources,
