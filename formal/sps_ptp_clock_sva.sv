@@ -27,16 +27,17 @@ module sps_ptp_clock_sva
 
   // Nominal increment plus the frequency word clamped to min(limit, 2^24),
   // held in the 8.32 range
-  function automatic logic [INC_W-1:0] effective_increment(input ptp_clock_cfg_t cfg,
+  function automatic logic [INC_W-1:0] effective_increment(input logic [INC_W-1:0] nominal,
+                                                           input logic [FREQ_MAX_W-1:0] freq_max,
                                                            input logic [FREQ_W-1:0] word);
     longint limit;
     longint freq;
     longint sum;
-    limit = (cfg.freq_max > FREQ_MAX_LIMIT) ? longint'(FREQ_MAX_LIMIT) : longint'(cfg.freq_max);
+    limit = (freq_max > FREQ_MAX_LIMIT) ? longint'(FREQ_MAX_LIMIT) : longint'(freq_max);
     freq  = longint'($signed(word));
     if (freq > limit) freq = limit;
     if (freq < -limit) freq = -limit;
-    sum = longint'(cfg.nominal_inc) + freq;
+    sum = longint'(nominal) + freq;
     if (sum < 0) sum = 0;
     if (sum > (longint'(1) << INC_W) - 1) sum = (longint'(1) << INC_W) - 1;
     return INC_W'(sum);
@@ -65,7 +66,9 @@ module sps_ptp_clock_sva
     if (!rst_ni) begin
       inc_pipe_q <= {3{NOMINAL_INC_RESET}};
     end else begin
-      inc_pipe_q <= {inc_pipe_q[1:0], effective_increment(cfg_i, freq_o)};
+      inc_pipe_q <= {
+        inc_pipe_q[1:0], effective_increment(cfg_i.nominal_inc, cfg_i.freq_max, freq_o)
+      };
     end
   end
 

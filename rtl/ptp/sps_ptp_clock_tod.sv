@@ -40,12 +40,11 @@ module sps_ptp_clock_tod
   // The ns sums below stay under 2^31, so bit 31 of a wrapped sum is its sign
   localparam int unsigned NS_SUM_W = NS_W + 2;
   localparam logic [NS_SUM_W-1:0] NS_WRAP = NS_SUM_W'(NS_PER_SEC);
-  localparam int unsigned INC_FRAC_W = FRAC_W;
 
   localparam ptp_tod_t INC_RESET_TOD = '{
       sec: '0,
-      ns: NS_W'(NOMINAL_INC_RESET[INC_W-1:INC_FRAC_W]),
-      frac: NOMINAL_INC_RESET[INC_FRAC_W-1:0]
+      ns: NS_W'(NOMINAL_INC_RESET[INC_W-1:FRAC_W]),
+      frac: NOMINAL_INC_RESET[FRAC_W-1:0]
   };
 
   typedef struct packed {
@@ -98,8 +97,8 @@ module sps_ptp_clock_tod
   always_comb begin
     jump_value = jump_valid_i ? jump_value_i : '0;
     inc_part   = (jump_valid_i && jump_set_i) ? '0 : inc_i;
-    add_frac   = {1'b0, jump_value.frac} + {1'b0, inc_part[INC_FRAC_W-1:0]};
-    add_ns     = ns_add(jump_value.ns, NS_W'(inc_part[INC_W-1:INC_FRAC_W]), add_frac[FRAC_W]);
+    add_frac   = {1'b0, jump_value.frac} + {1'b0, inc_part[FRAC_W-1:0]};
+    add_ns     = ns_add(jump_value.ns, NS_W'(inc_part[INC_W-1:FRAC_W]), add_frac[FRAC_W]);
     add_d.sec  = jump_value.sec + SEC_W'(add_ns.roll);
     add_d.ns   = add_ns.ns;
     add_d.frac = add_frac[FRAC_W-1:0];

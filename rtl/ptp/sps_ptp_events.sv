@@ -33,7 +33,7 @@ module sps_ptp_events
   // Inputs
   // ===========================================================================
 
-  logic [EXT_INPUTS-1:0] hits;
+  logic [EXT_INPUTS-1:0] hit_q;
 
   for (genvar input_index = 0; input_index < EXT_INPUTS; input_index++) begin : g_input
 
@@ -41,7 +41,6 @@ module sps_ptp_events
     // event until it has been low.
     logic              level_q;
     logic              edge_seen;
-    logic              hit_q;
     logic [ SEC_W-1:0] sec_q;
     logic [FINE_W-1:0] fine_q;
     logic [ LAT_W-1:0] correction_q;
@@ -52,16 +51,16 @@ module sps_ptp_events
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        level_q      <= 1'b1;
-        hit_q        <= 1'b0;
-        sec_q        <= '0;
-        fine_q       <= '0;
-        correction_q <= '0;
-        seq_q        <= '0;
-        count_q      <= '0;
+        level_q            <= 1'b1;
+        hit_q[input_index] <= 1'b0;
+        sec_q              <= '0;
+        fine_q             <= '0;
+        correction_q       <= '0;
+        seq_q              <= '0;
+        count_q            <= '0;
       end else begin
         level_q <= event_i[input_index];
-        hit_q   <= edge_seen;
+        hit_q[input_index] <= edge_seen;
         if (edge_seen) begin
           sec_q        <= tod_i.sec;
           fine_q       <= {tod_i.ns, tod_i.frac[FRAC_W-1-:TS_FRAC_W]};
@@ -107,8 +106,8 @@ module sps_ptp_events
         record_valid_q <= 1'b0;
         record_q       <= '0;
       end else begin
-        record_valid_q <= hit_q;
-        if (hit_q) begin
+        record_valid_q <= hit_q[input_index];
+        if (hit_q[input_index]) begin
           record_q.source      <= SRC_EXT;
           record_q.index       <= PORT_W'(input_index);
           record_q.msg_type    <= '0;
@@ -122,15 +121,14 @@ module sps_ptp_events
 
     assign record_valid_o[input_index] = record_valid_q;
     assign record_o[input_index]       = record_q;
-    assign hits[input_index]           = hit_q;
 
     // =========================================================================
     // Assertions
     // =========================================================================
 
-    `SPS_ASSERT(a_stamp_ns_below_second, hit_q |-> stamp.ns < NS_PER_SEC)
-    `SPS_COVER(c_stamp_borrow, hit_q && below)
-    `SPS_COVER(c_stamp_carry, hit_q && over)
+    `SPS_ASSERT(a_stamp_ns_below_second, hit_q[input_index] |-> stamp.ns < NS_PER_SEC)
+    `SPS_COVER(c_stamp_borrow, hit_q[input_index] && below)
+    `SPS_COVER(c_stamp_carry, hit_q[input_index] && over)
 
   end
 
@@ -140,6 +138,6 @@ module sps_ptp_events
 
   // Kept outside the generate loop, where the simulator shares one sampled
   // copy of $past between the loop's iterations
-  `SPS_ASSERT(a_record_follows_edge, $past(rst_ni) |-> (record_valid_o == $past(hits)))
+  `SPS_ASSERT(a_record_follows_edge, $past(rst_ni) |-> (record_valid_o == $past(hit_q)))
 
 endmodule
