@@ -2,13 +2,14 @@
 PTP core design review
 =======================
 
-The architecture of the PTP core was reviewed before design work began, by
-reviewers who had no part in it and read only the requirements and the
-architecture. They worked concrete cases through it step by step, among them
-operations that meet on the same state, errors, resets in mid-operation and
-changes of mode, and they recomputed its budgets. Each fault below was shown
-with a failing case, and the architecture was changed. The fixes are
-specified in the PTP core interface specification.
+The architecture of the PTP core was reviewed before design work began,
+from the requirements and the architecture alone. Concrete cases were worked
+through it step by step, among them operations that meet on the same state,
+errors, resets in mid-operation and changes of mode, and its budgets were
+recomputed. Each fault below was shown with a failing case, and the
+architecture was changed. The fixes are specified in the PTP core interface
+specification. The last column names the tests and proofs that cover each
+finding.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +31,9 @@ specified in the PTP core interface specification.
      - The PI runs from the first sample after a step, with a configured
        initial delay until the filter loads. Negative delay samples are
        clamped to zero outside LOCKED.
-     - No test yet
+     - Servo testbench: lock_plus_100ppm, lock_minus_100ppm,
+       late_delay_req_paths. Top level: test_lock_plus_100_ppm,
+       test_lock_minus_100_ppm_two_step
    * - P2
      - After the first step the ToD lies one path delay behind. At the
        largest clamp (2^-8 ns per cycle) slewing 1 µs takes 256,000 cycles,
@@ -41,7 +44,8 @@ specified in the PTP core interface specification.
      - The first offset formed with the filter is stepped out when it
        exceeds the lock threshold. The whole-core target states its
        compressed Sync interval (2,048 cycles) and gains scaled for it.
-     - No test yet
+     - Top level: test_lock_plus_100_ppm, test_lock_minus_100_ppm_two_step,
+       test_lock_nominal_increment_off
    * - P3
      - Locked to grandmaster A, the parent changes to B, 37 s away, with
        steps in lock disabled. Every sample is far, far samples could step
@@ -52,7 +56,9 @@ specified in the PTP core interface specification.
      - A far sample, or eight offsets in a row beyond the step threshold,
        returns the servo to UNLOCKED. A write of the slave port, the domain
        or a port identity clears the matcher and the filter.
-     - No test yet
+     - Servo testbench: parent_seconds_away, master_jumps_seconds,
+       parent_longer_path. Top level: test_p3_parent_seconds_away,
+       test_p3_parent_longer_path
    * - P4
      - The servo takes a sample with an offset of +0.6 s in cycle 1000,
        software sets the ToD in cycle 1004, and the servo's step lands in
@@ -62,7 +68,10 @@ specified in the PTP core interface specification.
      - Each servo step and frequency update carries the epoch of its sample
        and is applied only if that epoch is current and the servo is
        enabled.
-     - No test yet
+     - Servo testbench: software_set_during_step, disable_during_update. Clock
+       testbench: test_servo_results,
+       test_software_and_servo_step_in_one_cycle. Top level:
+       test_p4_software_set_with_sample_in_servo. No formal property yet
    * - P5
      - The core is reset alone with a four-beat frame in flight. Beats 0 and
        1 left, beat 2 was lost, and after release beat 3 passed as a new
@@ -72,7 +81,8 @@ specified in the PTP core interface specification.
      - After reset the transmit path drops its input up to the first
        ``tlast`` and first sends one abort beat (``tlast`` and ``tuser``
        high). The receive tap ignores beats up to the first ``tlast``.
-     - No test yet
+     - Port testbenches: test_reset_mid_frame (transmit),
+       test_reset_first_frame (receive). No top-level test yet
    * - P6
      - A system time kept in 48.16 adds 136,533 units per cycle for
        2.0833333 ns and runs 2.4 ppm slow against the ToD, 0.21 s per day,
@@ -80,7 +90,9 @@ specified in the PTP core interface specification.
      - Medium
      - The system time is kept with 32 fraction bits, and the output is its
        truncation.
-     - No test yet
+     - Clock testbench: test_reset_and_increment, test_random_steps_and_writes,
+       against an exact cycle reference. Clock proof
+       a_clock_sys_advance
    * - P7
      - The integer part of the system time wraps after 2^48 ns (78 hours),
        so a non-decreasing property fails at the wrap and an unbounded proof
@@ -89,7 +101,8 @@ specified in the PTP core interface specification.
      - Medium
      - The property is an advance by the increment modulo 2^64, and the
        holdover timeout is a modular difference.
-     - No test yet
+     - Clock testbench: test_system_time_wrap. Servo testbench:
+       holdover_across_wrap. Clock proof, property a_clock_sys_advance
    * - P8
      - A rollover decided one cycle ahead breaks after a step. With
        ns(c) = 5 × 10^8, a step lands ns(c + 1) = 999,999,999, and ns(c + 2)
@@ -98,7 +111,8 @@ specified in the PTP core interface specification.
      - Steps are normalized to a nanosecond part in [0, 10^9). The cycle
        that applies a step adds the increment and the step together and
        decides the rollover from its own sums.
-     - No test yet
+     - Clock testbench: test_rollover_with_steps,
+       test_random_steps_and_writes. Clock proof, property a_clock_ns_below_second
    * - P9
      - Latency corrections in the 48.16 format of the correction field can
        reach 1.4 × 10^14 ns, and adding one to a timestamp in seconds and
@@ -106,7 +120,8 @@ specified in the PTP core interface specification.
      - Medium
      - Latency corrections are signed 24.16, so one carry into the seconds
        suffices.
-     - No test yet
+     - Port testbenches: test_corrections_at_second (receive and transmit).
+       Clock testbench: test_external_events
    * - P10
      - A period of 1001/30000 s with a 32-bit fraction of a nanosecond is
        not exact, because 2/3 × 2^32 is not whole, so the periodic output
@@ -114,4 +129,4 @@ specified in the PTP core interface specification.
      - Low
      - The period is whole nanoseconds plus num/den with an exact remainder
        accumulator.
-     - No test yet
+     - Clock testbench: test_perout_frame_period, test_perout_fraction
