@@ -91,7 +91,7 @@ finding.
      - The system time is kept with 32 fraction bits, and the output is its
        truncation.
      - Clock testbench: test_reset_and_increment, test_random_steps_and_writes,
-       against an exact cycle reference. Clock proof
+       against an exact cycle reference. Clock proof, property
        a_clock_sys_advance
    * - P7
      - The integer part of the system time wraps after 2^48 ns (78 hours),
