@@ -655,9 +655,8 @@ first beat, in either direction.
 
 A write to CLOCK_CMD issues one command to the clock. The command reaches
 the clock in the command cycle k, the cycle in which ``s_axil_bvalid_o`` of
-the write rises. Servo results reach the clock in a
-command cycle of their own (Section 12.9). The commands are listed below
-with their effect.
+the write rises. Servo results reach the clock in a command cycle of their
+own (Section 12.9). The commands are listed below with their effect.
 
 =========== ================================================================
 Command     Action
@@ -685,8 +684,8 @@ cycle together, and so to learn their offset.
 
 Counters are 32 bits wide, saturate at 0xFFFFFFFF and are cleared by any
 write to them, whatever the data and strobes. An event in the cycle of the
-clear is kept, so the counter then reads 1. The counters of each port
-are listed below, at 0x400 + 0x40p + 4i.
+clear is kept, so the counter then reads 1. The counters of each port are
+listed below, at 0x400 + 0x40p + 4i.
 
 ===== ===================== ===================================================
 Index Name                  Counts
@@ -870,10 +869,9 @@ sets IRQ_STATUS bit PEROUT_FIRED and advances the target as follows:
 The fraction is kept exactly in the remainder, so a frame period of
 1001/30000 s (PERIOD_NS 33,366,666, NUM 2, DEN 3) keeps no drift. The period
 may be up to 2^32 − 1 ns, and Section 4.2 lists the values that an ARM
-refuses. A firing while ``perout_o`` is
-high restarts its width, and a target still in the past after an advance
-fires again in the next cycle. A PEROUT_WIDTH of 0 makes no pulse, but the
-output still fires.
+refuses. A firing while ``perout_o`` is high restarts its width, and a
+target still in the past after an advance fires again in the next cycle. A
+PEROUT_WIDTH of 0 makes no pulse, but the output still fires.
 
 A write with DISARM set, with command cycle k, clears ARMED, and no firing
 occurs for ToD(c) with c ≥ k + 2. A SET or STEP, from software or from the
@@ -890,10 +888,10 @@ stepped ToD.
 Each external event input passes a two-flop synchronizer. An event of input
 n is the first cycle c in which the synchronizer output is high after a cycle
 in which it was low. For an input that rises in cycle c_in, synchronous to
-``clk_i``, c is c_in + 2. The record enters its source queue in cycle
-c + 2. An event on an input whose ENABLE bit in EXT_CTRL is
-set makes a record with source EXT, index n and the timestamp of cycle c
+``clk_i``, c is c_in + 2. An event on an input whose ENABLE bit in EXT_CTRL
+is set makes a record with source EXT, index n and the timestamp of cycle c
 with the correction −EXT_CORRn, so the correction is subtracted. The record
+enters its source queue in cycle c + 2. The record
 carries messageType 0, domainNumber 0, sourcePortIdentity 0 and, as
 sequenceId, the count of earlier events of that input since reset modulo
 2^16, so the first event carries 0. The event also sets EXT_EVENT. Events of
@@ -1270,11 +1268,11 @@ sample in the first cycle t in which it is idle, at least 64 cycles have
 passed since it took the previous one, its state is not DISABLED and no
 clear, enable or disable is waiting to be applied (Section 12.8). It counts
 the sample in SERVO_SAMPLES. A sample stays in processing for 11 cycles
-after its take, and the servo is idle otherwise. In a cycle in which the epoch
-changes, the waiting sample is dropped and counted in SAMPLE_STALE, and a
-sample whose epoch differs from E(t) is dropped at the take and counted the
-same way. While DISABLED the servo takes no sample
-and discards those that arrive, without a count.
+after its take, and the servo is idle otherwise. In a cycle in which the
+epoch changes, the waiting sample is dropped and counted in SAMPLE_STALE,
+and a sample whose epoch differs from E(t) is dropped at the take and
+counted the same way. While ENABLE is clear the servo discards the samples
+that arrive, without a count.
 
 12.3 Delay samples
 ------------------
@@ -1301,18 +1299,19 @@ Delay_Req 30 ms after its Sync).
 
 A sync sample sets last_sync_time to ``sys_time_o`` of the cycle in which it
 is taken. In HOLDOVER the state first becomes LOCKING. The sample is then
-processed by the first of the rules below that applies, and each change of
-state sets SERVO_STATE.
+processed by the rules below, in order, and each change of state sets
+SERVO_STATE.
 
 1. Far sample. It counts in FAR_SAMPLES. In LOCKING or LOCKED the state
    becomes UNLOCKED and SERVO_UNLOCK is set. The servo steps by −(fs, fn)
-   (Section 12.6), lock_run = 0 and beyond_run = 0, and there is no PI
-   update.
+   (Section 12.6), lock_run = 0 and beyond_run = 0, there is no PI update,
+   and the rules below do not apply.
 2. Offset. D = filter when loaded is set, and INITIAL_DELAY × 2^16
    otherwise. offset = ms − D in 64 bits. SERVO_OFFSET and SERVO_DELAY show
    offset and D.
 3. Return to UNLOCKED. In LOCKING or LOCKED, an offset beyond
-   STEP_THRESHOLD increments beyond_run, and any other offset clears it.
+   STEP_THRESHOLD increments beyond_run. An offset within STEP_THRESHOLD
+   clears beyond_run in every state.
    When beyond_run reaches 8, the state becomes UNLOCKED, SERVO_UNLOCK is
    set and beyond_run = lock_run = 0, and rule 4 follows with the same
    offset.
