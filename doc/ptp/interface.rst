@@ -1013,8 +1013,8 @@ the one-step fields of Section 9.3.
 A frame on the transmit path is examined at the output under the rules of
 Section 8.1, with two differences. The IPv4 header checksum is not checked,
 and no length is checked. A frame whose last beat carries ``tuser`` is
-ignored, and so are the frames that rows 2, 3 and 5 of the table in Section
-8.1 reject. Ignored transmit frames are not counted. TX_ENABLE, ETHERNET,
+ignored, and so are the frames that rows 2, 3 and 5 of the table in
+Section 8.1 reject. Ignored transmit frames are not counted. TX_ENABLE, ETHERNET,
 UDP_IPV4 and ONE_STEP are taken for a frame when its first beat moves into
 the output register.
 
