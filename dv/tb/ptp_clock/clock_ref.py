@@ -33,9 +33,7 @@ CMD_SNAPSHOT = 3
 # Cycles from a command at the inputs to its effect
 JUMP_APPLY = 3        # a set or step accepted in cycle i is applied in i + 3
 INC_DELAY = 3         # inc(k) comes from the configuration and word of k - 3
-ARM_COMPARE = 2       # an arm in cycle i compares from cycle i + 2
 RECORD_DELAY = 2      # an edge in cycle c gives a record in c + 2
-SNAPSHOT_DELAY = 2    # a snapshot in cycle i holds cycle i + 1, shown in i + 2
 
 
 def signed(value, bits):

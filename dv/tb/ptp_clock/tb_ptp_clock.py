@@ -36,7 +36,6 @@ LAT_MAX = (1 << 39) - 1
 CFG_FIELDS = (("nominal_inc", 40), ("freq_max", 25), ("pps_width", 16), ("servo_enable", 1))
 PEROUT_FIELDS = (("start_sec", 48), ("start_ns", 30), ("period_ns", 32), ("num", 16), ("den", 16),
                  ("width", 16))
-TOD_W = 48 + 30 + 32
 RECORD_W = 2 + 3 + 4 + 8 + 16 + 80 + 48 + 30 + 16
 
 
@@ -104,6 +103,7 @@ class ClockBench:
         self.ref = ClockRef()
         self.inputs = Inputs()
         self.seen = Counter()
+        self.pps = 0
         self.written = {}
 
     # -------------------------------------------------------------------------
@@ -236,8 +236,8 @@ class ClockBench:
         assert events == want_events, f"cycle {cycle}: events_o {events:05b}, expected {want_events:05b}"
         self.check_snapshot(want)
         self.check_records(want)
-        self.seen["pps"] += int(want.pps and not self.seen.get("last_pps", 0))
-        self.seen["last_pps"] = want.pps
+        self.seen["pps"] += int(want.pps and not self.pps)
+        self.pps = want.pps
         self.seen["fired"] += want.events[3]
         self.seen["steps"] += want.step
 
