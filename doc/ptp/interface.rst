@@ -1518,7 +1518,7 @@ or resource, or states that their order is free.
 14 Targets
 ==========
 
-The targets below hold at 480 MHz and are measured by the test suite.
+The core is designed to meet the targets below at 480 MHz.
 
 .. list-table::
    :header-rows: 1
