@@ -170,7 +170,8 @@ def test_lock_target_default_gains(ppm):
 
 def test_default_gains_match_register_reset():
     config = s.ServoConfig()
-    assert (config.kp, config.ki, config.gain_shift, config.filter_shift) == (25_655, 10_995, 24, 3)
+    assert (config.kp, config.ki, config.gain_shift, config.filter_shift) == (25_655, 10_995, 24, 2)
+    assert config.lock_count == 16
     assert config.holdover_timeout << 10 == 2 * SECOND
 
     # Loop gains per unit of offset over one interval of 30,000,000 cycles
@@ -736,7 +737,7 @@ def test_pi_saturation_and_rounding():
 
 
 def test_delay_filter_clamp_outliers_and_reload():
-    servo = enabled_servo()
+    servo = enabled_servo(filter_shift=3)
     servo.process(sample_near(-300, kind=m.SAMPLE_DELAY), 0, 0)
     assert servo.loaded and servo.filter == 0
 

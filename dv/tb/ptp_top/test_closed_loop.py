@@ -3,6 +3,7 @@
 # =============================================================================
 
 import ast
+import logging
 import os
 import random
 import sys
@@ -24,63 +25,20 @@ for path in (str(HERE), str(MODEL)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from env import STREAM_TX_OUT_READY, PtpEnv  # noqa: E402
+from ptp_env import STREAM_TX_OUT_READY, PtpEnv  # noqa: E402
 from sps_ptp_model import match as m  # noqa: E402
+from sps_ptp_model import regs as r  # noqa: E402
 from sps_ptp_model import servo as s  # noqa: E402
 from sps_ptp_model.plant import NOMINAL_INC, Grandmaster, Plant  # noqa: E402
 
-# =============================================================================
-# Registers of the matcher and servo
-# =============================================================================
-
-SERVO_CTRL = 0x200
-SLAVE_PORT = 0x204
-DOMAIN = 0x208
-PARENT_ID_HI = 0x20C
-PARENT_ID_LO = 0x210
-PARENT_PORT = 0x214
-OWN_ID_HI = 0x218
-OWN_ID_LO = 0x21C
-OWN_PORT = 0x220
-SERVO_KP = 0x224
-SERVO_KI = 0x228
-SERVO_SHIFT = 0x22C
-HOLDOVER_TIMEOUT = 0x244
-SERVO_STATUS = 0x260
-SERVO_OFFSET_HI = 0x264
-SERVO_OFFSET_LO = 0x268
-SERVO_DELAY_HI = 0x26C
-SERVO_DELAY_LO = 0x270
-SERVO_FREQ = 0x274
-SERVO_INTEGRAL = 0x278
-NOMINAL_INC_HI = 0x034
-NOMINAL_INC_LO = 0x038
-EPOCH = 0x044
-SNAP_SYS_HI = 0x058
-SNAP_SYS_MID = 0x05C
-SNAP_SYS_FRAC = 0x060
-CLOCK_CMD = 0x020
-RECORD_WORD0 = 0x300
-PORT_CTRL_BASE = 0x100
-PORT_STRIDE = 0x20
-CORE_COUNTER_BASE = 0x600
-
-ENABLE = 1 << 0
 STEP_IN_LOCK = 1 << 1
-RX_ENABLE = 1 << 0
-TX_ENABLE = 1 << 1
-UDP_IPV4 = 1 << 3
-CMD_SNAPSHOT = 3
-
-# Core counters
-SERVO_STEPS = 14
-RESULT_STALE = 15
-STEP_OVERRIDDEN = 16
-SW_STEPS = 17
 
 # =============================================================================
 # Loop constants
 # =============================================================================
+
+LOG = logging.getLogger("cocotb.ptp_closed_loop")
+LOG.setLevel(logging.INFO)
 
 SLAVE = 1
 PARENT_ID, PARENT_NUMBER = 0x0011_22FF_FE33_4455, 1
@@ -93,10 +51,10 @@ CYCLE_NS = Fraction(SECOND, 480_000_000)
 INTERVAL_CYCLES = 2_048
 MASTER_START = 1_700_000_000 * SECOND + 123_456_789
 
-# Sync every 2,048 cycles: kp and ki of the reset values for 1/16 s, S lowered to 10
+# Sync every 2,048 cycles: the loop gains of the reset values, with S lowered to 10
 KP_2048 = 22_938
 KI_2048 = 9_830
-SHIFT_2048 = 3 << 8 | 10
+SHIFT_2048 = s.FILTER_SHIFT_RESET << 8 | 10
 
 FOLLOW_UP_AFTER = 64
 DELAY_REQ_AFTER = 256
@@ -202,24 +160,24 @@ class ClosedLoop:
 
     async def configure(self, step_in_lock=False, holdover_timeout=None, nominal=None):
         registers = self.registers
-        await registers.set(PORT_CTRL_BASE + PORT_STRIDE * SLAVE, RX_ENABLE | TX_ENABLE | UDP_IPV4)
-        await registers.set(SLAVE_PORT, SLAVE)
-        await registers.set(DOMAIN, 0)
+        await registers.set(r.port_register(SLAVE, r.PORT_CTRL), r.RX_ENABLE | r.TX_ENABLE | r.UDP_IPV4)
+        await registers.set(r.SLAVE_PORT, SLAVE)
+        await registers.set(r.DOMAIN, 0)
         await self.set_parent(PARENT_ID, PARENT_NUMBER, clear_model=False)
-        await registers.set(OWN_ID_HI, OWN_ID >> 32)
-        await registers.set(OWN_ID_LO, OWN_ID & 0xFFFF_FFFF)
-        await registers.set(OWN_PORT, OWN_NUMBER)
-        await registers.set(SERVO_KP, KP_2048)
-        await registers.set(SERVO_KI, KI_2048)
-        await registers.set(SERVO_SHIFT, SHIFT_2048)
+        await registers.set(r.OWN_ID_HI, OWN_ID >> 32)
+        await registers.set(r.OWN_ID_LO, OWN_ID & 0xFFFF_FFFF)
+        await registers.set(r.OWN_PORT, OWN_NUMBER)
+        await registers.set(r.SERVO_KP, KP_2048)
+        await registers.set(r.SERVO_KI, KI_2048)
+        await registers.set(r.SERVO_SHIFT, SHIFT_2048)
         if holdover_timeout is not None:
-            await registers.set(HOLDOVER_TIMEOUT, holdover_timeout)
+            await registers.set(r.HOLDOVER_TIMEOUT, holdover_timeout)
             self.servo.config.holdover_timeout = holdover_timeout
         if nominal is not None:
-            await registers.set(NOMINAL_INC_HI, nominal >> 32)
-            await registers.set(NOMINAL_INC_LO, nominal & 0xFFFF_FFFF)
+            await registers.set(r.NOMINAL_INC_HI, nominal >> 32)
+            await registers.set(r.NOMINAL_INC_LO, nominal & 0xFFFF_FFFF)
         self.servo.config.step_in_lock = step_in_lock
-        await registers.set(SERVO_CTRL, ENABLE | (STEP_IN_LOCK if step_in_lock else 0))
+        await registers.set(r.SERVO_CTRL, r.SERVO_ENABLE | (STEP_IN_LOCK if step_in_lock else 0))
         self.servo.set_enable(True, 0)
 
         # The first frame after reset is dropped on both paths of the port
@@ -234,9 +192,9 @@ class ClosedLoop:
         self.master_time = MASTER_START + 200 * CYCLE_NS
 
     async def set_parent(self, identity, number, clear_model=True):
-        await self.registers.set(PARENT_ID_HI, identity >> 32)
-        await self.registers.set(PARENT_ID_LO, identity & 0xFFFF_FFFF)
-        await self.registers.set(PARENT_PORT, number)
+        await self.registers.set(r.PARENT_ID_HI, identity >> 32)
+        await self.registers.set(r.PARENT_ID_LO, identity & 0xFFFF_FFFF)
+        await self.registers.set(r.PARENT_PORT, number)
         if clear_model:
             self.matcher.configure(parent_port=m.port_identity(identity, number))
             self.servo.clear()
@@ -312,15 +270,15 @@ class ClosedLoop:
 
     async def status(self):
         get = self.registers.get
-        value = await get(SERVO_STATUS)
+        value = await get(r.SERVO_STATUS)
         return dict(
             state=value & 7,
             loaded=bool(value >> 3 & 1),
-            offset=signed64(await get(SERVO_OFFSET_HI), await get(SERVO_OFFSET_LO)),
-            delay=signed64(await get(SERVO_DELAY_HI), await get(SERVO_DELAY_LO)),
-            freq=m.signed(await get(SERVO_FREQ), 32),
-            integral=m.signed(await get(SERVO_INTEGRAL), 32),
-            epoch=await get(EPOCH),
+            offset=signed64(await get(r.SERVO_OFFSET_HI), await get(r.SERVO_OFFSET_LO)),
+            delay=signed64(await get(r.SERVO_DELAY_HI), await get(r.SERVO_DELAY_LO)),
+            freq=m.signed(await get(r.SERVO_FREQ), 32),
+            integral=m.signed(await get(r.SERVO_INTEGRAL), 32),
+            epoch=await get(r.EPOCH),
         )
 
     async def run(self, count, **options):
@@ -335,7 +293,8 @@ class ClosedLoop:
             if record.state == s.LOCKED:
                 return record.index - start
         raise AssertionError(f"not LOCKED within {limit} samples, state "
-                             f"{s.STATE_NAMES[self.records[-1].state]}")
+                             f"{s.STATE_NAMES[self.records[-1].state]}; "
+                             + "; ".join(self.mismatches[:3]))
 
     # =========================================================================
     # Model of the matcher and servo on the recorded timestamps
@@ -353,14 +312,22 @@ class ClosedLoop:
             found[(source, msg_type, seq_id)] = stamp
 
     async def check_model(self, sync, follow_up, response, arrival, status):
+        if os.environ.get("SPS_LOOP_TRACE"):
+            LOG.info(f"sample {len(self.records) - 1}: error {float(self.records[-1].error):.3f}, "
+                     f"core {status}")
         stamps = await self.records_read()
         sync_stamp = stamps.get((0, m.MSG_SYNC, self.sequence))
         request_stamp = stamps.get((1, m.MSG_DELAY_REQ, self.sequence))
         if sync_stamp is None or request_stamp is None:
             self.mismatches.append(f"sample {len(self.records) - 1}: records missing, {stamps}")
             return
-        ptp_time = self.env.trace.ptp_time[arrival]
-        if (sync_stamp.sec, sync_stamp.ns) != (ptp_time >> 30, ptp_time & ((1 << 30) - 1)):
+        trace = self.env.trace
+        first = [cycle for cycle in range(arrival - 2, arrival + 3) if SLAVE in trace.rx.get(cycle, {})]
+        ptp_time = trace.ptp_time[arrival]
+        if first[:1] != [arrival]:
+            self.mismatches.append(f"sample {len(self.records) - 1}: Sync for cycle {arrival} "
+                                   f"has beats in cycles {first}")
+        elif (sync_stamp.sec, sync_stamp.ns) != (ptp_time >> 30, ptp_time & ((1 << 30) - 1)):
             self.mismatches.append(f"sample {len(self.records) - 1}: Sync stamp {sync_stamp} "
                                    f"against ptp_time_o {ptp_time >> 30}.{ptp_time & 0x3FFFFFFF}")
 
@@ -410,7 +377,7 @@ class ClosedLoop:
     def report(self, tag, locked_at, held):
         worst = max(abs(record.error) for record in held)
         states = sorted({s.STATE_NAMES[record.state] for record in held})
-        self.env.dut._log.info(f"{tag}: LOCKED at sample {locked_at}, worst |ToD - master| "
+        LOG.info(f"{tag}: LOCKED at sample {locked_at}, worst |ToD - master| "
                                f"{float(worst):.3f} ns over {len(held)} samples, states {states}")
         return worst
 
@@ -433,7 +400,7 @@ async def start_loop(dut, **options):
 
 
 async def core_counter(loop, index):
-    return await loop.registers.get(CORE_COUNTER_BASE + 4 * index)
+    return await loop.registers.get(r.core_counter(index))
 
 
 async def lock_and_hold(loop, tag, hold=HOLD_SAMPLES):
@@ -459,7 +426,7 @@ async def test_lock_plus_100_ppm(dut):
     """P1, P2: +100 ppm, ToD seconds away, one-step Sync."""
     loop = await start_loop(dut, ppm=100)
     locked_at, held, worst = await lock_and_hold(loop, "+100 ppm")
-    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert await core_counter(loop, r.SERVO_STEPS) <= 2
     assert_hold(held, worst)
     loop.assert_model()
 
@@ -469,7 +436,7 @@ async def test_lock_minus_100_ppm_two_step(dut):
     """P1, P2: -100 ppm, ToD seconds away, two-step Sync."""
     loop = await start_loop(dut, ppm=-100, two_step=True)
     locked_at, held, worst = await lock_and_hold(loop, "-100 ppm")
-    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert await core_counter(loop, r.SERVO_STEPS) <= 2
     assert_hold(held, worst)
     loop.assert_model()
 
@@ -480,7 +447,7 @@ async def test_lock_nominal_increment_off(dut):
     nominal = NOMINAL_INC - NOMINAL_INC // 10_000
     loop = await start_loop(dut, nominal=nominal)
     locked_at, held, worst = await lock_and_hold(loop, "nominal -100 ppm")
-    assert await core_counter(loop, SERVO_STEPS) <= 2
+    assert await core_counter(loop, r.SERVO_STEPS) <= 2
     assert_hold(held, worst)
     loop.assert_model()
 
@@ -494,14 +461,14 @@ async def test_p3_parent_seconds_away(dut):
     """P3: locked to A, the parent becomes B, 37 s away; steps in lock disabled."""
     loop = await start_loop(dut, ppm=100)
     await loop.run_until_locked()
-    steps = await core_counter(loop, SERVO_STEPS)
+    steps = await core_counter(loop, r.SERVO_STEPS)
 
     loop.change_master(offset_ns=37 * SECOND + 250_000, identity=OTHER_ID, number=OTHER_NUMBER)
     await loop.set_parent(OTHER_ID, OTHER_NUMBER)
     start = len(loop.records)
     locked_at, held, worst = await lock_and_hold(loop, "parent 37 s away", hold=64)
     assert locked_at < LOCK_SAMPLES
-    assert await core_counter(loop, SERVO_STEPS) - steps <= 2
+    assert await core_counter(loop, r.SERVO_STEPS) - steps <= 2
     assert abs(loop.records[start].error) > 36 * SECOND
     assert_hold(held, worst)
     loop.assert_model()
@@ -547,7 +514,7 @@ async def test_holdover_entry_and_exit(dut):
     increment = NOMINAL_INC + during["integral"]
     elapsed = second - first
     assert elapsed % increment == 0, f"system time moved {elapsed}, not a multiple of {increment}"
-    dut._log.info(f"holdover: {elapsed // increment} cycles at increment {increment}")
+    LOG.info(f"holdover: {elapsed // increment} cycles at increment {increment}")
 
     # Model in holdover too, then back
     loop.servo.poll(loop.servo.last_sync_time + (timeout << 26), loop.epoch)
@@ -559,10 +526,10 @@ async def test_holdover_entry_and_exit(dut):
 
 
 async def snapshot_sys(loop):
-    await loop.registers.set(CLOCK_CMD, CMD_SNAPSHOT)
-    high = await loop.registers.get(SNAP_SYS_HI)
-    middle = await loop.registers.get(SNAP_SYS_MID)
-    low = await loop.registers.get(SNAP_SYS_FRAC)
+    await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_SNAPSHOT))
+    high = await loop.registers.get(r.SNAP_SYS_HI)
+    middle = await loop.registers.get(r.SNAP_SYS_MID)
+    low = await loop.registers.get(r.SNAP_SYS_FRAC)
     return high << 64 | middle << 32 | low
 
 
@@ -574,7 +541,7 @@ async def test_software_step_in_lock(dut):
     await loop.run(4)
     await loop.registers.clock_step(0, 1_000_000)
     loop.software_step()
-    assert await core_counter(loop, SW_STEPS) == 1
+    assert await core_counter(loop, r.SW_STEPS) == 1
 
     for _ in range(8):
         await loop.sample()
@@ -597,25 +564,25 @@ async def test_p4_software_set_with_sample_in_servo(dut):
     arrival = loop.next_arrival()
     value = int(loop.master.time(loop.plant.true_time(arrival + 12)))
     await loop.registers.clock_value(value // SECOND, value % SECOND)
-    counters = (SERVO_STEPS, RESULT_STALE, STEP_OVERRIDDEN)
+    counters = (r.SERVO_STEPS, r.RESULT_STALE, r.STEP_OVERRIDDEN)
     before = {index: await core_counter(loop, index) for index in counters}
-    epoch = await loop.registers.get(EPOCH)
+    epoch = await loop.registers.get(r.EPOCH)
 
     async def set_tod():
-        await loop.registers.set(CLOCK_CMD, 0)
+        await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_SET))
 
     await loop.sample(during_sync=set_tod)
     after = {index: await core_counter(loop, index) for index in counters}
-    applied = (loop.records[-1].state, (await loop.registers.get(EPOCH) - epoch) % 16)
+    applied = (loop.records[-1].state, (await loop.registers.get(r.EPOCH) - epoch) % 16)
     error = loop.error(loop.env.cycle - 1)
-    dut._log.info(f"P4: counters {before} to {after}, state and epochs {applied}, "
+    LOG.info(f"P4: counters {before} to {after}, state and epochs {applied}, "
                   f"|ToD - master| {float(abs(error)):.1f} ns")
 
     # Whatever the order, the ToD follows the SET and not the servo step
     assert abs(error) < 1_000, f"ToD {float(error)} ns from the master after the SET"
-    assert after[SERVO_STEPS] == before[SERVO_STEPS] + 1
-    dropped = (after[RESULT_STALE] - before[RESULT_STALE]
-               + after[STEP_OVERRIDDEN] - before[STEP_OVERRIDDEN])
+    assert after[r.SERVO_STEPS] == before[r.SERVO_STEPS] + 1
+    dropped = (after[r.RESULT_STALE] - before[r.RESULT_STALE]
+               + after[r.STEP_OVERRIDDEN] - before[r.STEP_OVERRIDDEN])
     assert (applied[1], dropped) in ((1, 1), (2, 0)), "servo step neither dropped nor applied first"
 
 
@@ -651,8 +618,8 @@ def build():
     runner.build(sources=[HERE / "tb_ptp_top.sv"],
                  hdl_toplevel="tb_ptp_top",
                  build_args=sim_options.build_args("-F", str(rtl / "sps_ptp_top.f"),
-                                                   "-I" + str(rtl / "common"), "-Wno-fatal",
-                                                   "-Wno-lint", "-Wno-style", "-O2"),
+                                                   "-I" + str(rtl / "common"), "-y", str(rtl / "ptp"),
+                                                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"),
                  build_dir=directory,
                  always=False,
                  timescale=("1ns", "1ps"))
