@@ -13,8 +13,10 @@ STA     ?= sta
 # -----------------------------------------------------------------------------
 
 # Chip rules refuse undriven and multiply driven nets and combinational
-# loops; --no-latches adds latches.
-ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches -F $(RTL_F)
+# loops; --no-latches adds latches. $(1) is the top and $(2) its file list.
+elab_cmd     = $(GATESYN) lint --top $(1) --rules chip --no-latches -F $(2)
+ELAB_CMD     = $(call elab_cmd,$(TOP),$(RTL_F))
+ELAB_PTP_CMD = $(call elab_cmd,$(PTP_TOP),$(PTP_F))
 
 # -----------------------------------------------------------------------------
 # Simulator for cocotb on the second simulator
