@@ -5,6 +5,11 @@
 TOP    := sps_top
 RTL_F  := rtl/sps_top.f
 BUILD  := build
+
+# The PTP core, a block of its own
+PTP_TOP := sps_ptp_top
+PTP_F   := rtl/sps_ptp_top.f
+PTP_SDC := syn/sps_ptp_top.sdc
 PYTHON ?= python3
 
 include tools/tools.mk
@@ -12,7 +17,7 @@ include tools/sim2_units.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long coverage mutants synth formal \
+.PHONY: all lint lint-verilator lint-slang lint-ptp elab elab-engine elab-ptp synth-ptp test test-long coverage mutants synth formal \
         model clean
 
 all: lint elab test
@@ -21,7 +26,7 @@ all: lint elab test
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-ptp
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -F $(RTL_F)
@@ -29,12 +34,21 @@ lint-verilator:
 lint-slang:
 	slang --quiet --top $(TOP) -F $(RTL_F)
 
+lint-ptp:
+	verilator --lint-only -Wall --top-module $(PTP_TOP) lint/waivers.vlt -F $(PTP_F)
+	slang --quiet --top $(PTP_TOP) -F $(PTP_F)
+
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 
-elab:
+elab: elab-engine elab-ptp
+
+elab-engine:
 	$(ELAB_CMD)
+
+elab-ptp:
+	$(ELAB_PTP_CMD)
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -45,7 +59,8 @@ elab:
 NPROC      := $(shell nproc)
 TEST_JOBS  ?= 4
 TEST_SUITES := tb/top tb/shaper tb/merge tb/playout tb/regs tb/ingress tb/egress \
-               tb/time_map model tests
+               tb/time_map tb/ptp_top tb/ptp_clock tb/ptp_tx tb/ptp_match tb/ptp_servo \
+               tb/ptp_regs model tests
 
 # Every testbench starts from a random initial state on a fixed seed, its
 # runner's own unless SEED is given
@@ -122,6 +137,9 @@ mutants:
 
 synth:
 	$(SYNTH_RECIPE)
+
+synth-ptp:
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$(PTP_TOP) SYNTH_F=$(PTP_F) SYNTH_SDC=$(PTP_SDC)
 
 # Layout of each unit, then sign-off: equivalence of every routed netlist
 # and the gate-level register test, outside CI
