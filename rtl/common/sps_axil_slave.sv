@@ -133,10 +133,12 @@ module sps_axil_slave #(
   logic              r_done;
   logic              reg_rd;
 
+  // A read waits for a write executed in the same cycle, so it returns the
+  // written value
   assign s_axil_arready_o = rst_ni && !ar_full_q;
   assign ar_take          = s_axil_arvalid_i && !ar_full_q;
   assign r_done           = r_valid_q && s_axil_rready_i;
-  assign reg_rd           = ar_full_q && !r_valid_q;
+  assign reg_rd           = ar_full_q && !r_valid_q && !reg_wr_o;
   assign reg_rd_o         = reg_rd;
   assign reg_rd_addr_o    = ar_addr_q;
 
@@ -193,12 +195,14 @@ module sps_axil_slave #(
   `SPS_ASSERT(a_axil_one_read, s_axil_rvalid_o |-> !s_axil_arready_o)
   `SPS_ASSERT(a_axil_wr_once, reg_wr_o |=> !reg_wr_o)
   `SPS_ASSERT(a_axil_rd_once, reg_rd |=> !reg_rd)
+  `SPS_ASSERT(a_axil_write_first, !(reg_wr_o && reg_rd))
   `SPS_ASSERT(a_axil_slverr_zero, s_axil_rvalid_o && s_axil_rresp_o == RESP_SLVERR
                                   |-> s_axil_rdata_o == '0)
 
   `SPS_COVER(c_axil_aw_w_together, aw_take && w_take)
   `SPS_COVER(c_axil_w_first, w_take && !aw_full_q && !aw_take)
   `SPS_COVER(c_axil_b_stall, s_axil_bvalid_o && !s_axil_bready_i)
+  `SPS_COVER(c_axil_read_waits, ar_full_q && !r_valid_q && reg_wr_o)
 
   // verilog_format: on
 
