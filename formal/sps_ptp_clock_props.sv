@@ -111,7 +111,8 @@ module sps_ptp_clock_props
   endfunction
 
   // The increment of a cycle comes from the configuration and the frequency
-  // word of three cycles before; the first three cycles use the reset value
+  // word of three cycles before, and the first three cycles after reset use
+  // the reset value
   logic [      2:0][INC_W-1:0] inc_pipe_q;
   logic                        past_valid_q;
   logic [SYS_W-1:0]            sys_prev_q;

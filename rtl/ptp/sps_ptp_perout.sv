@@ -153,8 +153,8 @@ module sps_ptp_perout
 
   // An arm loads the start and the period at once and turns the output on a
   // cycle later, when the second target has been formed. A disarm or a set
-  // or step cancels an arm of an earlier cycle; in the same cycle the arm
-  // wins.
+  // or step cancels an arm of an earlier cycle and yields to an arm of the
+  // same cycle.
   logic                 start_roll;
   target_t              start;
   logic    [PART_W-1:0] width_q;
