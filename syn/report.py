@@ -21,6 +21,14 @@ UNITS = {
         "u_regs",
         "u_stats",
     ],
+    "sps_ptp_top": [
+        "g_port[0]",
+        "u_clock",
+        "u_records",
+        "u_match",
+        "u_servo",
+        "u_regs",
+    ],
 }
 
 PORTS = "(ports)"
