@@ -52,6 +52,8 @@ module sps_ptp_parse
   localparam int unsigned LEN_W        = BEATS_W + $clog2(BEAT_BYTES) + 1;
   localparam int unsigned CMP_W        = LEN_W + 1;
   localparam int unsigned SUM_W        = 20;
+  localparam int unsigned HALF_SUM_W   = SUM_W - 1;
+  localparam int unsigned HALVES       = 2;
 
   localparam int unsigned L2_BYTES     = 14;
   localparam int unsigned L2_TAGGED    = 18;
@@ -194,16 +196,16 @@ module sps_ptp_parse
 
   // Each capture register holds the ended frame for the cycle after its last
   // beat only, because a first beat in that cycle overwrites it.
-  logic    [      7:0] window     [WINDOW_BYTES];
-  logic                vlan;
-  logic    [     15:0] ethertype;
-  logic                is_ipv4;
-  logic    [      7:0] ip         [    IP_BYTES];
-  logic    [      7:0] udp        [   UDP_BYTES];
-  logic    [      7:0] ptp        [   PTP_BYTES];
-  logic    [SUM_W-1:0] sum_plain;
-  logic    [SUM_W-1:0] sum_tagged;
-  header_t             header;
+  logic    [           7:0] window    [WINDOW_BYTES];
+  logic                     vlan;
+  logic    [          15:0] ethertype;
+  logic                     is_ipv4;
+  logic    [           7:0] ip        [    IP_BYTES];
+  logic    [           7:0] udp       [   UDP_BYTES];
+  logic    [           7:0] ptp       [   PTP_BYTES];
+  logic    [HALF_SUM_W-1:0] sum_plain [      HALVES];
+  logic    [HALF_SUM_W-1:0] sum_tagged[      HALVES];
+  header_t                  header;
 
   always_comb begin
     for (int index = 0; index < WINDOW_BYTES; index++) begin
@@ -240,50 +242,53 @@ module sps_ptp_parse
     end
   end
 
-  // Header sums at both positions, so the tag test is not in series
+  // Header sums at both positions, so the tag test is not in series, each
+  // in two halves that the next stage adds
   always_comb begin
-    sum_plain  = '0;
-    sum_tagged = '0;
-    for (int word = 0; word < IP_WORDS; word++) begin
-      sum_plain += SUM_W'({window[L2_BYTES+2*word], window[L2_BYTES+2*word+1]});
-      sum_tagged += SUM_W'({window[L2_TAGGED+2*word], window[L2_TAGGED+2*word+1]});
+    for (int half = 0; half < HALVES; half++) begin
+      sum_plain[half]  = '0;
+      sum_tagged[half] = '0;
+      for (int word = half * IP_WORDS / 2; word < (half + 1) * IP_WORDS / 2; word++) begin
+        sum_plain[half] += HALF_SUM_W'({window[L2_BYTES+2*word], window[L2_BYTES+2*word+1]});
+        sum_tagged[half] += HALF_SUM_W'({window[L2_TAGGED+2*word], window[L2_TAGGED+2*word+1]});
+      end
     end
   end
 
+  // verilog_format: off
   always_comb begin
-    header.msg_type = ptp[0][3:0];
-    header.version = ptp[1][3:0];
-    header.length = {ptp[2], ptp[3]};
-    header.domain = ptp[4];
-    header.two_step = ptp[6][1];
-    header.correction = {ptp[8], ptp[9], ptp[10], ptp[11], ptp[12], ptp[13], ptp[14], ptp[15]};
-    header.source_port = {
-      ptp[20], ptp[21], ptp[22], ptp[23], ptp[24], ptp[25], ptp[26], ptp[27], ptp[28], ptp[29]
-    };
-    header.seq_id = {ptp[30], ptp[31]};
-    header.body_sec = {ptp[34], ptp[35], ptp[36], ptp[37], ptp[38], ptp[39]};
-    header.body_ns = {ptp[40], ptp[41], ptp[42], ptp[43]};
-    header.requesting_port = {
-      ptp[44], ptp[45], ptp[46], ptp[47], ptp[48], ptp[49], ptp[50], ptp[51], ptp[52], ptp[53]
-    };
+    header.msg_type        = ptp[0][3:0];
+    header.version         = ptp[1][3:0];
+    header.length          = {ptp[2], ptp[3]};
+    header.domain          = ptp[4];
+    header.two_step        = ptp[6][1];
+    header.correction      = {ptp[8], ptp[9], ptp[10], ptp[11], ptp[12], ptp[13], ptp[14], ptp[15]};
+    header.source_port     = {ptp[20], ptp[21], ptp[22], ptp[23], ptp[24],
+                              ptp[25], ptp[26], ptp[27], ptp[28], ptp[29]};
+    header.seq_id          = {ptp[30], ptp[31]};
+    header.body_sec        = {ptp[34], ptp[35], ptp[36], ptp[37], ptp[38], ptp[39]};
+    header.body_ns         = {ptp[40], ptp[41], ptp[42], ptp[43]};
+    header.requesting_port = {ptp[44], ptp[45], ptp[46], ptp[47], ptp[48],
+                              ptp[49], ptp[50], ptp[51], ptp[52], ptp[53]};
   end
+  // verilog_format: on
 
-  logic                e_valid_q;
-  logic                e_vlan_q;
-  logic                e_ipv4_q;
-  logic                e_ethernet_q;
-  logic    [      7:0] e_version_ihl_q;
-  logic    [     15:0] e_total_length_q;
-  logic    [     13:0] e_fragment_q;
-  logic    [      7:0] e_protocol_q;
-  logic    [     15:0] e_udp_port_q;
-  logic    [     15:0] e_udp_length_q;
-  logic    [SUM_W-1:0] e_sum_q;
-  logic    [LEN_W-1:0] e_frame_length_q;
-  logic                e_user_q;
-  logic                e_skip_q;
-  start_t              e_start_q;
-  header_t             e_header_q;
+  logic                     e_valid_q;
+  logic                     e_vlan_q;
+  logic                     e_ipv4_q;
+  logic                     e_ethernet_q;
+  logic    [           7:0] e_version_ihl_q;
+  logic    [          15:0] e_total_length_q;
+  logic    [          13:0] e_fragment_q;
+  logic    [           7:0] e_protocol_q;
+  logic    [          15:0] e_udp_port_q;
+  logic    [          15:0] e_udp_length_q;
+  logic    [HALF_SUM_W-1:0] e_sum_q          [HALVES];
+  logic    [     LEN_W-1:0] e_frame_length_q;
+  logic                     e_user_q;
+  logic                     e_skip_q;
+  start_t                   e_start_q;
+  header_t                  e_header_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,6 +325,7 @@ module sps_ptp_parse
   logic                       udp_candidate;
   logic                       candidate;
   logic                       sum_good;
+  logic           [SUM_W-1:0] sum;
   logic                       header_bad;
   logic           [CMP_W-1:0] l2_length;
   logic           [CMP_W-1:0] frame_length;
@@ -342,7 +348,8 @@ module sps_ptp_parse
   // The ones-complement sum is good when it folds to 0xFFFF. The sum of ten
   // words is below 2^20, so that is its low word plus its top four bits
   // equal to 0xFFFF, which needs no adder.
-  assign sum_good = (e_sum_q[15:4] == 12'hFFF) && (e_sum_q[3:0] == ~e_sum_q[SUM_W-1:16]);
+  assign sum = SUM_W'(e_sum_q[0]) + SUM_W'(e_sum_q[1]);
+  assign sum_good = (sum[15:4] == 12'hFFF) && (sum[3:0] == ~sum[SUM_W-1:16]);
 
   assign header_bad = (e_version_ihl_q[3:0] != IP_IHL) || e_fragment_q[13]
                    || (e_fragment_q[12:0] != '0) || (CHECK_HEADER_SUM && !sum_good);

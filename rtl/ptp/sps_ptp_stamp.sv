@@ -27,9 +27,7 @@ module sps_ptp_stamp
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
 
   // One second in 2^-16 ns. Its low 24 bits are zero, so the carry out of
-  // the low part is the same for the sum and both normalized sums. The low
-  // part is added from the inputs in the cycle before, which leaves the
-  // cycle of the stamp to the high part.
+  // the low part is the same for the sum and both normalized sums.
   localparam logic [SUM_W-1:0] SECOND = SUM_W'(64'd1_000_000_000 << TS_FRAC_W);
   // verilog_format: on
 
@@ -42,45 +40,56 @@ module sps_ptp_stamp
   localparam int unsigned ADJUSTS = 3;
 
   // ===========================================================================
-  // Low part, in the cycle before
+  // Sums, in the cycle before
   // ===========================================================================
 
-  logic [SUM_W-1:0] tod_next;
-  logic [SUM_W-1:0] correction;
-  logic [  LOW_W:0] low_next;
+  // The high part is added for both carries out of the low part, so the
+  // cycle of the stamp only selects.
+  logic [ SUM_W-1:0] tod_next;
+  logic [ SUM_W-1:0] correction;
+  logic [ SUM_W-1:0] offset     [ADJUSTS];
+  logic [   LOW_W:0] low_next;
+  logic [HIGH_W-1:0] high_next  [ADJUSTS] [2];
 
   assign tod_next = {
     (SUM_W - NS_W - TS_FRAC_W)'(0), time_next_i.tod.ns, time_next_i.tod.frac[FRAC_W-1-:TS_FRAC_W]
   };
   assign correction = {{(SUM_W - LAT_W) {correction_i[LAT_W-1]}}, correction_i};
+  assign offset[ADJ_NONE] = '0;
+  assign offset[ADJ_UP] = SECOND;
+  assign offset[ADJ_DOWN] = -SECOND;
   assign low_next = {1'b0, tod_next[LOW_W-1:0]} + {1'b0, correction[LOW_W-1:0]};
 
+  always_comb begin
+    for (int adjust = 0; adjust < ADJUSTS; adjust++) begin
+      for (int carry = 0; carry < 2; carry++) begin
+        high_next[adjust][carry] = tod_next[SUM_W-1:LOW_W] + correction[SUM_W-1:LOW_W]
+                                 + (offset[adjust][SUM_W-1:LOW_W] + HIGH_W'(carry));
+      end
+    end
+  end
+
   logic [   LOW_W:0] low_q;
-  logic [HIGH_W-1:0] tod_high_q;
-  logic [HIGH_W-1:0] corr_high_q[ADJUSTS];
-  logic [  SEC_W-1:0] sec_q;
+  logic [HIGH_W-1:0] high_q [ADJUSTS] [2];
+  logic [ SEC_W-1:0] sec_q;
   logic [EPOCH_W-1:0] epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_q       <= '0;
-      tod_high_q  <= '0;
-      corr_high_q <= '{default: '0};
-      sec_q       <= '0;
-      epoch_q     <= '0;
+      low_q   <= '0;
+      high_q  <= '{default: '{default: '0}};
+      sec_q   <= '0;
+      epoch_q <= '0;
     end else begin
-      low_q                 <= low_next;
-      tod_high_q            <= tod_next[SUM_W-1:LOW_W];
-      corr_high_q[ADJ_NONE] <= correction[SUM_W-1:LOW_W];
-      corr_high_q[ADJ_UP]   <= correction[SUM_W-1:LOW_W] + SECOND[SUM_W-1:LOW_W];
-      corr_high_q[ADJ_DOWN] <= correction[SUM_W-1:LOW_W] - SECOND[SUM_W-1:LOW_W];
-      sec_q                 <= time_next_i.tod.sec;
-      epoch_q               <= time_next_i.epoch;
+      low_q   <= low_next;
+      high_q  <= high_next;
+      sec_q   <= time_next_i.tod.sec;
+      epoch_q <= time_next_i.epoch;
     end
   end
 
   // ===========================================================================
-  // High part and normalization
+  // Normalization
   // ===========================================================================
 
   // The sum is below zero or at one second or more for at most one of the
@@ -93,7 +102,7 @@ module sps_ptp_stamp
 
   always_comb begin
     for (int adjust = 0; adjust < ADJUSTS; adjust++) begin
-      high[adjust] = tod_high_q + corr_high_q[adjust] + HIGH_W'(low_q[LOW_W]);
+      high[adjust] = high_q[adjust][low_q[LOW_W]];
     end
   end
 
