@@ -21,6 +21,7 @@ ptp/sps_ptp_servo_mul.sv
 ptp/sps_ptp_servo_pi.sv
 ptp/sps_ptp_servo_step.sv
 ptp/sps_ptp_servo.sv
+ptp/sps_ptp_regs_pkg.sv
 ptp/sps_ptp_counters.sv
 ptp/sps_ptp_regs.sv
 ptp/sps_ptp_top.sv

@@ -19,6 +19,7 @@ BUILD_DIR = sim_options.build_root() / "ptp_regs"
 SOURCES = [
     ROOT / "rtl/ptp/sps_ptp_pkg.sv",
     ROOT / "rtl/ptp/sps_ptp_reg_pkg.sv",
+    ROOT / "rtl/ptp/sps_ptp_regs_pkg.sv",
     ROOT / "rtl/common/sps_fifo.sv",
     ROOT / "rtl/common/sps_ram_1r1w.sv",
     ROOT / "rtl/common/sps_axil_slave.sv",
