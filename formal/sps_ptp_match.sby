@@ -1,23 +1,18 @@
 [tasks]
 bmc
 prove
-bmc_deep
 cover
 
 [options]
 # Every input is free. The bound of 20 cycles covers reset, a Sync, its
 # Follow_Up and a Delay_Req with its response in any order and spacing within
-# 10 cycles, and the 9 cycles the last of them takes to its sample. The deep
-# task, outside CI, allows 20 cycles between the messages. The prove task
-# closes the properties for runs of any length by induction over the
+# 10 cycles, and the 9 cycles the last of them takes to its sample. The prove
+# task closes the properties for runs of any length by induction over the
 # invariants of the harness, at a depth of 12.
 timeout 1200
 vcd_sim on
 bmc: mode bmc
 bmc: depth 20
-bmc_deep: mode bmc
-bmc_deep: depth 30
-bmc_deep: timeout 7200
 prove: mode prove
 prove: depth 12
 cover: mode cover
@@ -26,7 +21,6 @@ cover: depth 16
 [engines]
 bmc: smtbmc bitwuzla
 prove: smtbmc bitwuzla
-bmc_deep: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

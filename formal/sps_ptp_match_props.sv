@@ -5,15 +5,15 @@
 module sps_ptp_match_props
   import sps_ptp_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input ptp_match_cfg_t       cfg_i,
-    input logic                 clear_i,
-    input logic [EPOCH_W-1:0]   epoch_i,
-    input logic                 rx_valid_i,
-    input ptp_msg_t             rx_msg_i,
-    input logic                 tx_valid_i,
-    input ptp_msg_t             tx_msg_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input ptp_match_cfg_t               cfg_i,
+    input logic                         clear_i,
+    input logic           [EPOCH_W-1:0] epoch_i,
+    input logic                         rx_valid_i,
+    input ptp_msg_t                     rx_msg_i,
+    input logic                         tx_valid_i,
+    input ptp_msg_t                     tx_msg_i
 );
 
   // ===========================================================================
@@ -65,22 +65,22 @@ module sps_ptp_match_props
 
   logic [EPOCH_W-1:0] previous_epoch_q;
   logic               sync_wait_q;
-  logic [SEQ_W-1:0]   sync_seq_q;
+  logic [  SEQ_W-1:0] sync_seq_q;
   logic [EPOCH_W-1:0] sync_epoch_q;
   logic               req_wait_q;
-  logic [SEQ_W-1:0]   req_seq_q;
+  logic [  SEQ_W-1:0] req_seq_q;
   logic [EPOCH_W-1:0] req_epoch_q;
   logic               synced_q;
 
-  logic flush;
-  logic rx_accepted;
-  logic sync_current;
-  logic follow_pair;
-  logic response_pair;
-  logic completes;
-  logic req_current;
+  logic               flush;
+  logic               rx_accepted;
+  logic               sync_current;
+  logic               follow_pair;
+  logic               response_pair;
+  logic               completes;
+  logic               req_current;
 
-  assign flush         = clear_i || (epoch_i != previous_epoch_q);
+  assign flush = clear_i || (epoch_i != previous_epoch_q);
   assign rx_accepted   = rx_valid_i && (rx_msg_i.domain == cfg_i.domain)
                       && (rx_msg_i.source_port == cfg_i.parent_port);
   assign sync_current  = rx_accepted && (rx_msg_i.msg_type == MSG_SYNC)
@@ -139,10 +139,12 @@ module sps_ptp_match_props
       delay_due_q <= '0;
       epoch_due_q <= '0;
     end else begin
-      sync_due_q  <= {sync_due_q[LATENCY-2:0], completes};
+      sync_due_q <= {sync_due_q[LATENCY-2:0], completes};
       delay_due_q <= {delay_due_q[LATENCY-2:0], response_pair && synced_q};
-      epoch_due_q <= {epoch_due_q[LATENCY-2:0],
-                      follow_pair ? sync_epoch_q : (completes ? rx_msg_i.epoch : req_epoch_q)};
+      epoch_due_q <= {
+        epoch_due_q[LATENCY-2:0],
+        follow_pair ? sync_epoch_q : (completes ? rx_msg_i.epoch : req_epoch_q)
+      };
     end
   end
 
@@ -162,12 +164,12 @@ module sps_ptp_match_props
   // its last sync sample, six cycles behind, implies a sync completion
   localparam int unsigned LAST_LAG = 6;
 
-  logic               seen_sync_wait_q;
-  logic [SEQ_W-1:0]   seen_sync_seq_q;
-  logic [EPOCH_W-1:0] seen_sync_epoch_q;
-  logic               seen_req_wait_q;
-  logic [SEQ_W-1:0]   seen_req_seq_q;
-  logic [EPOCH_W-1:0] seen_req_epoch_q;
+  logic                seen_sync_wait_q;
+  logic [   SEQ_W-1:0] seen_sync_seq_q;
+  logic [ EPOCH_W-1:0] seen_sync_epoch_q;
+  logic                seen_req_wait_q;
+  logic [   SEQ_W-1:0] seen_req_seq_q;
+  logic [ EPOCH_W-1:0] seen_req_epoch_q;
   logic [LAST_LAG-1:0] synced_lag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

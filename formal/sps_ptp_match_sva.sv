@@ -5,17 +5,17 @@
 module sps_ptp_match_sva
   import sps_ptp_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input ptp_match_cfg_t    cfg_i,
-    input logic              clear_i,
-    input logic [EPOCH_W-1:0] epoch_i,
-    input logic              rx_valid_i,
-    input ptp_msg_t          rx_msg_i,
-    input logic              tx_valid_i,
-    input ptp_msg_t          tx_msg_i,
-    input logic              sample_valid_o,
-    input ptp_sample_t       sample_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input ptp_match_cfg_t               cfg_i,
+    input logic                         clear_i,
+    input logic           [EPOCH_W-1:0] epoch_i,
+    input logic                         rx_valid_i,
+    input ptp_msg_t                     rx_msg_i,
+    input logic                         tx_valid_i,
+    input ptp_msg_t                     tx_msg_i,
+    input logic                         sample_valid_o,
+    input ptp_sample_t                  sample_o
 );
 
   // ===========================================================================
@@ -28,22 +28,22 @@ module sps_ptp_match_sva
 
   logic [EPOCH_W-1:0] previous_epoch_q;
   logic               sync_wait_q;
-  logic [SEQ_W-1:0]   sync_seq_q;
+  logic [  SEQ_W-1:0] sync_seq_q;
   logic [EPOCH_W-1:0] sync_epoch_q;
   logic               req_wait_q;
-  logic [SEQ_W-1:0]   req_seq_q;
+  logic [  SEQ_W-1:0] req_seq_q;
   logic [EPOCH_W-1:0] req_epoch_q;
   logic               synced_q;
 
-  logic flush;
-  logic rx_accepted;
-  logic sync_current;
-  logic follow_pair;
-  logic response_pair;
-  logic completes;
-  logic req_current;
+  logic               flush;
+  logic               rx_accepted;
+  logic               sync_current;
+  logic               follow_pair;
+  logic               response_pair;
+  logic               completes;
+  logic               req_current;
 
-  assign flush         = clear_i || (epoch_i != previous_epoch_q);
+  assign flush = clear_i || (epoch_i != previous_epoch_q);
   assign rx_accepted   = rx_valid_i && (rx_msg_i.domain == cfg_i.domain)
                       && (rx_msg_i.source_port == cfg_i.parent_port);
   assign sync_current  = rx_accepted && (rx_msg_i.msg_type == MSG_SYNC)

@@ -5,33 +5,33 @@
 module sps_ptp_servo_props
   import sps_ptp_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input ptp_servo_cfg_t         cfg_i,
-    input logic                   clear_i,
-    input logic [SYS_OUT_W-1:0]   sys_time_i,
-    input logic [   FREQ_W-1:0]   freq_i,
-    input logic                   sample_valid_i,
-    input ptp_sample_t            sample_i,
-    input logic                   command_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input ptp_servo_cfg_t                 cfg_i,
+    input logic                           clear_i,
+    input logic           [SYS_OUT_W-1:0] sys_time_i,
+    input logic           [   FREQ_W-1:0] freq_i,
+    input logic                           sample_valid_i,
+    input ptp_sample_t                    sample_i,
+    input logic                           command_i
 );
 
   // ===========================================================================
   // Servo under test
   // ===========================================================================
 
-  logic [EPOCH_W-1:0] epoch_q;
-  logic               step_valid;
-  ptp_step_t          step;
-  logic               freq_valid;
-  ptp_freq_t          freq;
-  ptp_servo_state_e   state;
-  logic               filter_loaded;
-  logic [CF_W-1:0]    offset;
-  logic [CF_W-1:0]    delay;
-  logic [FREQ_W-1:0]  integral;
-  logic [FREQ_W-1:0]  freq_word;
-  ptp_servo_events_t  events;
+  logic              [EPOCH_W-1:0] epoch_q;
+  logic                            step_valid;
+  ptp_step_t                       step;
+  logic                            freq_valid;
+  ptp_freq_t                       freq;
+  ptp_servo_state_e                state;
+  logic                            filter_loaded;
+  logic              [   CF_W-1:0] offset;
+  logic              [   CF_W-1:0] delay;
+  logic              [ FREQ_W-1:0] integral;
+  logic              [ FREQ_W-1:0] freq_word;
+  ptp_servo_events_t               events;
 
   sps_ptp_servo u_dut (
       .clk_i          (clk_i),
@@ -71,8 +71,11 @@ module sps_ptp_servo_props
   // Near samples lie within +-2^31 ns, as the matcher sends them
   always_comb begin
     assume (rst_ni == !first_q);
-    assume (!sample_valid_i || sample_i.far || (($signed(sample_i.value) < NEAR_LIMIT)
-                                                && ($signed(sample_i.value) >= -NEAR_LIMIT)));
+    assume (!sample_valid_i || sample_i.far || (($signed(
+        sample_i.value
+    ) < NEAR_LIMIT) && ($signed(
+        sample_i.value
+    ) >= -NEAR_LIMIT)));
   end
 
   // ===========================================================================
@@ -106,10 +109,10 @@ module sps_ptp_servo_props
   logic               take;
   logic [EPOCH_W-1:0] previous_epoch_q;
   logic [EPOCH_W-1:0] take_epoch_q;
-  logic [AGE_W-1:0]   age_q;
-  logic [AGE_W-1:0]   changes_q;
+  logic [  AGE_W-1:0] age_q;
+  logic [  AGE_W-1:0] changes_q;
   logic               changed;
-  logic [AGE_W-1:0]   changes;
+  logic [  AGE_W-1:0] changes;
 
   assign take    = u_dut.take;
   assign changed = epoch_q != previous_epoch_q;

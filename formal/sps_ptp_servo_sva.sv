@@ -5,16 +5,16 @@
 module sps_ptp_servo_sva
   import sps_ptp_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input ptp_servo_cfg_t       cfg_i,
-    input logic [EPOCH_W-1:0]   epoch_i,
-    input logic                 step_valid_o,
-    input ptp_step_t            step_o,
-    input logic                 freq_valid_o,
-    input ptp_freq_t            freq_o,
-    input logic                 take,
-    input logic                 freq_holdover_q
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input ptp_servo_cfg_t               cfg_i,
+    input logic           [EPOCH_W-1:0] epoch_i,
+    input logic                         step_valid_o,
+    input ptp_step_t                    step_o,
+    input logic                         freq_valid_o,
+    input ptp_freq_t                    freq_o,
+    input logic                         take,
+    input logic                         freq_holdover_q
 );
 
   // ===========================================================================

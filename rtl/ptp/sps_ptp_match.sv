@@ -80,47 +80,45 @@ module sps_ptp_match
                   && (tx_msg_i.msg_type == MSG_DELAY_REQ)
                   && (tx_msg_i.domain == cfg_i.domain);
 
-  logic                 in_flush_q;
-  logic                 in_sync_q;
-  logic                 in_follow_q;
-  logic                 in_resp_q;
-  logic                 in_own_q;
-  logic                 in_bad_origin_q;
-  logic                 in_rx_stale_q;
-  logic                 in_req_q;
-  logic                 in_tx_stale_q;
-  logic                 in_two_step_q;
-  logic [CF_W-1:0]      in_correction_q;
-  logic [SEQ_W-1:0]     in_seq_q;
-  logic [SEC_W-1:0]     in_body_sec_q;
-  logic [BODY_NS_W-1:0] in_body_ns_q;
-  ptp_ts_t              in_stamp_q;
-  logic [EPOCH_W-1:0]   in_epoch_q;
-  logic [SEQ_W-1:0]     in_req_seq_q;
-  ptp_ts_t              in_req_stamp_q;
-  logic [EPOCH_W-1:0]   in_req_epoch_q;
+  logic                    in_flush_q;
+  logic                    in_sync_q;
+  logic                    in_follow_q;
+  logic                    in_resp_q;
+  logic                    in_own_q;
+  logic                    in_bad_origin_q;
+  logic                    in_rx_stale_q;
+  logic                    in_req_q;
+  logic                    in_tx_stale_q;
+  logic                    in_two_step_q;
+  logic    [     CF_W-1:0] in_correction_q;
+  logic    [    SEQ_W-1:0] in_seq_q;
+  logic    [    SEC_W-1:0] in_body_sec_q;
+  logic    [BODY_NS_W-1:0] in_body_ns_q;
+  ptp_ts_t                 in_stamp_q;
+  logic    [  EPOCH_W-1:0] in_epoch_q;
+  logic    [    SEQ_W-1:0] in_req_seq_q;
+  ptp_ts_t                 in_req_stamp_q;
+  logic    [  EPOCH_W-1:0] in_req_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q         <= '0;
-      in_flush_q      <= 1'b0;
-      in_sync_q       <= 1'b0;
-      in_follow_q     <= 1'b0;
-      in_resp_q       <= 1'b0;
-      in_rx_stale_q   <= 1'b0;
-      in_req_q        <= 1'b0;
-      in_tx_stale_q   <= 1'b0;
+      epoch_q       <= '0;
+      in_flush_q    <= 1'b0;
+      in_sync_q     <= 1'b0;
+      in_follow_q   <= 1'b0;
+      in_resp_q     <= 1'b0;
+      in_rx_stale_q <= 1'b0;
+      in_req_q      <= 1'b0;
+      in_tx_stale_q <= 1'b0;
     end else begin
-      epoch_q         <= epoch_i;
-      in_flush_q      <= flush;
-      in_sync_q       <= rx_accept && (rx_msg_i.msg_type == MSG_SYNC)
-                      && (rx_msg_i.epoch == epoch_i);
-      in_follow_q     <= rx_accept && (rx_msg_i.msg_type == MSG_FOLLOW_UP);
-      in_resp_q       <= rx_accept && (rx_msg_i.msg_type == MSG_DELAY_RESP);
-      in_rx_stale_q   <= rx_accept && (rx_msg_i.msg_type == MSG_SYNC)
-                      && (rx_msg_i.epoch != epoch_i);
-      in_req_q        <= tx_accept && (tx_msg_i.epoch == epoch_i);
-      in_tx_stale_q   <= tx_accept && (tx_msg_i.epoch != epoch_i);
+      epoch_q       <= epoch_i;
+      in_flush_q    <= flush;
+      in_sync_q     <= rx_accept && (rx_msg_i.msg_type == MSG_SYNC) && (rx_msg_i.epoch == epoch_i);
+      in_follow_q   <= rx_accept && (rx_msg_i.msg_type == MSG_FOLLOW_UP);
+      in_resp_q     <= rx_accept && (rx_msg_i.msg_type == MSG_DELAY_RESP);
+      in_rx_stale_q <= rx_accept && (rx_msg_i.msg_type == MSG_SYNC) && (rx_msg_i.epoch != epoch_i);
+      in_req_q      <= tx_accept && (tx_msg_i.epoch == epoch_i);
+      in_tx_stale_q <= tx_accept && (tx_msg_i.epoch != epoch_i);
     end
   end
 
@@ -137,9 +135,9 @@ module sps_ptp_match
       in_epoch_q      <= rx_msg_i.epoch;
     end
     if (tx_valid_i) begin
-      in_req_seq_q    <= tx_msg_i.seq_id;
-      in_req_stamp_q  <= tx_msg_i.stamp;
-      in_req_epoch_q  <= tx_msg_i.epoch;
+      in_req_seq_q   <= tx_msg_i.seq_id;
+      in_req_stamp_q <= tx_msg_i.stamp;
+      in_req_epoch_q <= tx_msg_i.epoch;
     end
   end
 
@@ -147,25 +145,25 @@ module sps_ptp_match
   // Pairing
   // ===========================================================================
 
-  logic               sync_wait_q;
-  logic [SEQ_W-1:0]   sync_seq_q;
-  ptp_ts_t            sync_stamp_q;
-  logic [CF_W-1:0]    sync_correction_q;
-  logic [EPOCH_W-1:0] sync_epoch_q;
+  logic                  sync_wait_q;
+  logic    [  SEQ_W-1:0] sync_seq_q;
+  ptp_ts_t               sync_stamp_q;
+  logic    [   CF_W-1:0] sync_correction_q;
+  logic    [EPOCH_W-1:0] sync_epoch_q;
 
-  logic               req_wait_q;
-  logic [SEQ_W-1:0]   req_seq_q;
-  ptp_ts_t            req_stamp_q;
-  logic [EPOCH_W-1:0] req_epoch_q;
+  logic                  req_wait_q;
+  logic    [  SEQ_W-1:0] req_seq_q;
+  ptp_ts_t               req_stamp_q;
+  logic    [EPOCH_W-1:0] req_epoch_q;
 
   // A flush of the arrival cycle comes before the message of that cycle
-  logic sync_waiting;
-  logic req_waiting;
-  logic follow_match;
-  logic resp_match;
-  logic one_step;
-  logic complete;
-  logic bad_origin;
+  logic                  sync_waiting;
+  logic                  req_waiting;
+  logic                  follow_match;
+  logic                  resp_match;
+  logic                  one_step;
+  logic                  complete;
+  logic                  bad_origin;
 
   assign sync_waiting = sync_wait_q && !in_flush_q;
   assign req_waiting  = req_wait_q && !in_flush_q;
@@ -250,7 +248,7 @@ module sps_ptp_match
 
   // Stale drops of both directions in one cycle owe a second pulse
   logic [OWED_W-1:0] owed_q;
-  logic [OWED_W:0]   stale_total;
+  logic [  OWED_W:0] stale_total;
   logic              stale_pulse;
 
   assign stale_total = (OWED_W + 1)'(owed_q) + (OWED_W + 1)'(in_rx_stale_q)
@@ -269,9 +267,9 @@ module sps_ptp_match
   // Difference, stage 1: seconds, ns and the sum of the corrections' low half
   // ===========================================================================
 
-  logic                        s1_valid_q;
-  logic                        s1_flush_q;
-  operands_t                   s1_op_q;
+  logic      s1_valid_q;
+  logic      s1_flush_q;
+  operands_t s1_op_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,13 +290,13 @@ module sps_ptp_match
   logic                        s2_valid_q;
   logic                        s2_flush_q;
   op_kind_e                    s2_kind_q;
-  logic [EPOCH_W-1:0]          s2_epoch_q;
-  logic [SEC_W-1:0]            s2_sec_q;
+  logic        [  EPOCH_W-1:0] s2_epoch_q;
+  logic        [    SEC_W-1:0] s2_sec_q;
   logic signed [DIFF_NS_W-1:0] s2_ns_q;
-  logic [TS_FRAC_W-1:0]        s2_frac_q;
-  logic [HALF_W:0]             s2_extra_low_q;
-  logic [HALF_W-1:0]           s2_first_high_q;
-  logic [HALF_W-1:0]           s2_second_high_q;
+  logic        [TS_FRAC_W-1:0] s2_frac_q;
+  logic        [     HALF_W:0] s2_extra_low_q;
+  logic        [   HALF_W-1:0] s2_first_high_q;
+  logic        [   HALF_W-1:0] s2_second_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +337,9 @@ module sps_ptp_match
 
   always_comb begin
     near_sec = 1'b1;
-    unique case ($signed(s2_sec_q))
+    unique case ($signed(
+        s2_sec_q
+    ))
       -48'sd2: whole = ns_wide - TWO_SEC;
       -48'sd1: whole = ns_wide - ONE_SEC;
       48'sd0:  whole = ns_wide;
@@ -352,16 +352,16 @@ module sps_ptp_match
     endcase
   end
 
-  logic                      s3_valid_q;
-  logic                      s3_flush_q;
-  op_kind_e                  s3_kind_q;
-  logic [EPOCH_W-1:0]        s3_epoch_q;
-  logic                      s3_near_sec_q;
-  logic signed [WHOLE_W-1:0] s3_whole_q;
-  logic [TS_FRAC_W-1:0]      s3_frac_q;
-  logic [CF_W-1:0]           s3_extra_q;
-  logic [SEC_W-1:0]          s3_far_sec_q;
-  logic [NS_W-1:0]           s3_far_ns_q;
+  logic                        s3_valid_q;
+  logic                        s3_flush_q;
+  op_kind_e                    s3_kind_q;
+  logic        [  EPOCH_W-1:0] s3_epoch_q;
+  logic                        s3_near_sec_q;
+  logic signed [  WHOLE_W-1:0] s3_whole_q;
+  logic        [TS_FRAC_W-1:0] s3_frac_q;
+  logic        [     CF_W-1:0] s3_extra_q;
+  logic        [    SEC_W-1:0] s3_far_sec_q;
+  logic        [     NS_W-1:0] s3_far_ns_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,15 +375,17 @@ module sps_ptp_match
 
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_kind_q     <= s2_kind_q;
-      s3_epoch_q    <= s2_epoch_q;
+      s3_kind_q <= s2_kind_q;
+      s3_epoch_q <= s2_epoch_q;
       s3_near_sec_q <= near_sec;
-      s3_whole_q    <= whole;
-      s3_frac_q     <= s2_frac_q;
-      s3_extra_q    <= {s2_first_high_q + s2_second_high_q + HALF_W'(s2_extra_low_q[HALF_W]),
-                        s2_extra_low_q[HALF_W-1:0]};
-      s3_far_sec_q  <= ns_negative ? s2_sec_q - 1'b1 : s2_sec_q;
-      s3_far_ns_q   <= NS_W'(ns_negative ? ns_wide + ONE_SEC : ns_wide);
+      s3_whole_q <= whole;
+      s3_frac_q <= s2_frac_q;
+      s3_extra_q <= {
+        s2_first_high_q + s2_second_high_q + HALF_W'(s2_extra_low_q[HALF_W]),
+        s2_extra_low_q[HALF_W-1:0]
+      };
+      s3_far_sec_q <= ns_negative ? s2_sec_q - 1'b1 : s2_sec_q;
+      s3_far_ns_q <= NS_W'(ns_negative ? ns_wide + ONE_SEC : ns_wide);
     end
   end
 
@@ -393,18 +395,18 @@ module sps_ptp_match
 
   logic [CF_W-1:0] scaled;
 
-  assign scaled = {{(CF_W - WHOLE_W - TS_FRAC_W){s3_whole_q[WHOLE_W-1]}}, s3_whole_q, s3_frac_q};
+  assign scaled = {{(CF_W - WHOLE_W - TS_FRAC_W) {s3_whole_q[WHOLE_W-1]}}, s3_whole_q, s3_frac_q};
 
-  logic                 s4_valid_q;
-  logic                 s4_flush_q;
-  op_kind_e             s4_kind_q;
-  logic [EPOCH_W-1:0]   s4_epoch_q;
-  logic                 s4_near_sec_q;
-  logic [HALF_W:0]      s4_low_q;
-  logic [HALF_W-1:0]    s4_scaled_high_q;
-  logic [HALF_W-1:0]    s4_extra_high_q;
-  logic [SEC_W-1:0]     s4_far_sec_q;
-  logic [NS_W-1:0]      s4_far_ns_q;
+  logic                   s4_valid_q;
+  logic                   s4_flush_q;
+  op_kind_e               s4_kind_q;
+  logic     [EPOCH_W-1:0] s4_epoch_q;
+  logic                   s4_near_sec_q;
+  logic     [   HALF_W:0] s4_low_q;
+  logic     [ HALF_W-1:0] s4_scaled_high_q;
+  logic     [ HALF_W-1:0] s4_extra_high_q;
+  logic     [  SEC_W-1:0] s4_far_sec_q;
+  logic     [   NS_W-1:0] s4_far_ns_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,14 +431,14 @@ module sps_ptp_match
     end
   end
 
-  logic                 s5_valid_q;
-  logic                 s5_flush_q;
-  op_kind_e             s5_kind_q;
-  logic [EPOCH_W-1:0]   s5_epoch_q;
-  logic                 s5_near_sec_q;
-  logic [CF_W-1:0]      s5_value_q;
-  logic [SEC_W-1:0]     s5_far_sec_q;
-  logic [NS_W-1:0]      s5_far_ns_q;
+  logic                   s5_valid_q;
+  logic                   s5_flush_q;
+  op_kind_e               s5_kind_q;
+  logic     [EPOCH_W-1:0] s5_epoch_q;
+  logic                   s5_near_sec_q;
+  logic     [   CF_W-1:0] s5_value_q;
+  logic     [  SEC_W-1:0] s5_far_sec_q;
+  logic     [   NS_W-1:0] s5_far_ns_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,13 +452,14 @@ module sps_ptp_match
 
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
-      s5_kind_q     <= s4_kind_q;
-      s5_epoch_q    <= s4_epoch_q;
+      s5_kind_q <= s4_kind_q;
+      s5_epoch_q <= s4_epoch_q;
       s5_near_sec_q <= s4_near_sec_q;
-      s5_value_q    <= {s4_scaled_high_q - s4_extra_high_q - HALF_W'(s4_low_q[HALF_W]),
-                        s4_low_q[HALF_W-1:0]};
-      s5_far_sec_q  <= s4_far_sec_q;
-      s5_far_ns_q   <= s4_far_ns_q;
+      s5_value_q <= {
+        s4_scaled_high_q - s4_extra_high_q - HALF_W'(s4_low_q[HALF_W]), s4_low_q[HALF_W-1:0]
+      };
+      s5_far_sec_q <= s4_far_sec_q;
+      s5_far_ns_q <= s4_far_ns_q;
     end
   end
 
@@ -472,13 +475,15 @@ module sps_ptp_match
   logic            delay_out;
   logic            no_sync;
 
-  assign near = s5_near_sec_q
-             && ($signed(s5_value_q) < NEAR_LIMIT)
-             && ($signed(s5_value_q) >= -NEAR_LIMIT);
+  assign near = s5_near_sec_q && ($signed(
+      s5_value_q
+  ) < NEAR_LIMIT) && ($signed(
+      s5_value_q
+  ) >= -NEAR_LIMIT);
   assign last_avail = last_valid_q && !s5_flush_q;
-  assign sync_out   = s5_valid_q && (s5_kind_q == OP_SYNC);
-  assign delay_out  = s5_valid_q && (s5_kind_q == OP_DELAY) && last_avail;
-  assign no_sync    = s5_valid_q && (s5_kind_q == OP_DELAY) && !last_avail;
+  assign sync_out = s5_valid_q && (s5_kind_q == OP_SYNC);
+  assign delay_out = s5_valid_q && (s5_kind_q == OP_DELAY) && last_avail;
+  assign no_sync = s5_valid_q && (s5_kind_q == OP_DELAY) && !last_avail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -496,10 +501,10 @@ module sps_ptp_match
     end
   end
 
-  logic               s6_valid_q;
-  logic               s6_sum_q;
-  ptp_sample_t        s6_sample_q;
-  logic [CF_W-1:0]    s6_last_q;
+  logic                   s6_valid_q;
+  logic                   s6_sum_q;
+  ptp_sample_t            s6_sample_q;
+  logic        [CF_W-1:0] s6_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,11 +532,11 @@ module sps_ptp_match
   // Stages 6 and 7: delay as the mean of the sync and the response
   // ===========================================================================
 
-  logic              s7_valid_q;
-  logic              s7_sum_q;
-  ptp_sample_t       s7_sample_q;
-  logic [HALF_W:0]   s7_low_q;
-  logic [HALF_W-1:0] s7_last_high_q;
+  logic                     s7_valid_q;
+  logic                     s7_sum_q;
+  ptp_sample_t              s7_sample_q;
+  logic        [  HALF_W:0] s7_low_q;
+  logic        [HALF_W-1:0] s7_last_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,6 +618,7 @@ module sps_ptp_match
   // Assertions
   // ===========================================================================
 
+  // verilog_format: off
   `SPS_ASSERT_KNOWN(a_match_rx_valid_known, rx_valid_i)
   `SPS_ASSERT_KNOWN(a_match_tx_valid_known, tx_valid_i)
   `SPS_ASSERT_KNOWN(a_match_clear_known, clear_i)
@@ -631,5 +637,7 @@ module sps_ptp_match
               follow_match |-> (sync_epoch_q == epoch_q) && (in_seq_q == sync_seq_q))
   `SPS_ASSERT(a_match_response_one_epoch,
               resp_match |-> (req_epoch_q == epoch_q) && (in_seq_q == req_seq_q))
+
+  // verilog_format: on
 
 endmodule

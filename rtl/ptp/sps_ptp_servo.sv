@@ -18,10 +18,10 @@ module sps_ptp_servo
     input ptp_sample_t sample_i,
 
     // Results to the clock
-    output logic       step_valid_o,
-    output ptp_step_t  step_o,
-    output logic       freq_valid_o,
-    output ptp_freq_t  freq_o,
+    output logic      step_valid_o,
+    output ptp_step_t step_o,
+    output logic      freq_valid_o,
+    output ptp_freq_t freq_o,
 
     // Status
     output ptp_servo_state_e              state_o,
@@ -70,49 +70,64 @@ module sps_ptp_servo
   // State
   // ===========================================================================
 
-  ptp_servo_state_e        state_q;
-  logic [CF_W-1:0]         filter_q;
-  logic                    loaded_q;
-  logic [RUN_W-1:0]        reject_run_q;
-  logic [FREQ_W-1:0]       integral_q;
-  logic [FREQ_W-1:0]       freq_word_q;
-  logic [LOCK_RUN_W-1:0]   lock_run_q;
-  logic [RUN_W-1:0]        beyond_run_q;
-  logic [SYS_OUT_W-1:0]    last_sync_q;
-  logic [CF_W-1:0]         offset_q;
-  logic [CF_W-1:0]         delay_q;
+  ptp_servo_state_e                  state_q;
+  logic             [      CF_W-1:0] filter_q;
+  logic                              loaded_q;
+  logic             [     RUN_W-1:0] reject_run_q;
+  logic             [    FREQ_W-1:0] integral_q;
+  logic             [    FREQ_W-1:0] freq_word_q;
+  logic             [LOCK_RUN_W-1:0] lock_run_q;
+  logic             [     RUN_W-1:0] beyond_run_q;
+  logic             [ SYS_OUT_W-1:0] last_sync_q;
+  logic             [      CF_W-1:0] offset_q;
+  logic             [      CF_W-1:0] delay_q;
 
-  logic [LAST_STAGE:1]     stage_q;
-  logic                    busy;
+  logic             [  LAST_STAGE:1] stage_q;
+  logic                              busy;
 
   assign busy = |stage_q;
 
-  // Clamp of the frequency word
-  logic [FREQ_MAX_W-1:0] limit;
+  // Gains and clamp are taken from registered copies, so that the multiplies
+  // and the saturation start at a flop and not at the register bank
+  logic [FREQ_MAX_W-1:0] limit_q;
+  logic [          15:0] kp_q;
+  logic [          15:0] ki_q;
+  logic [           5:0] gain_shift_q;
 
-  assign limit = (cfg_i.freq_max > FREQ_MAX_LIMIT) ? FREQ_MAX_LIMIT : cfg_i.freq_max;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q      <= '0;
+      kp_q         <= '0;
+      ki_q         <= '0;
+      gain_shift_q <= '0;
+    end else begin
+      limit_q      <= (cfg_i.freq_max > FREQ_MAX_LIMIT) ? FREQ_MAX_LIMIT : cfg_i.freq_max;
+      kp_q         <= cfg_i.kp;
+      ki_q         <= cfg_i.ki;
+      gain_shift_q <= cfg_i.gain_shift;
+    end
+  end
 
   // ===========================================================================
   // Clear, enable and holdover, in cycles without a sample in processing
   // ===========================================================================
 
-  logic [EPOCH_W-1:0] epoch_q;
-  logic               epoch_change;
-  logic               clear_pending_q;
-  logic               disable_pending_q;
-  logic               clear_apply;
-  logic               disable_apply;
-  logic               enable_apply;
-  logic               holdover_cond_q;
-  logic               holdover_apply;
-  ptp_servo_state_e   control_state;
+  logic             [EPOCH_W-1:0] epoch_q;
+  logic                           epoch_change;
+  logic                           clear_pending_q;
+  logic                           disable_pending_q;
+  logic                           clear_apply;
+  logic                           disable_apply;
+  logic                           enable_apply;
+  logic                           holdover_cond_q;
+  logic                           holdover_apply;
+  ptp_servo_state_e               control_state;
 
-  assign epoch_change  = epoch_i != epoch_q;
-  assign clear_apply   = !busy && (clear_i || clear_pending_q);
+  assign epoch_change = epoch_i != epoch_q;
+  assign clear_apply = !busy && (clear_i || clear_pending_q);
   assign disable_apply = !busy && (!cfg_i.enable || disable_pending_q)
                       && (state_q != SERVO_DISABLED);
-  assign enable_apply  = !busy && cfg_i.enable
-                      && ((state_q == SERVO_DISABLED) || disable_apply);
+  assign enable_apply = !busy && cfg_i.enable && ((state_q == SERVO_DISABLED) || disable_apply);
 
   always_comb begin
     control_state = state_q;
@@ -144,8 +159,8 @@ module sps_ptp_servo
 
   // Holdover check on the system time of three cycles before, so that no
   // stage holds more than one 32-bit carry chain
-  logic [HALF_W:0]      hold_low_q;
-  logic [HALF_W-1:0]    hold_sys_high_q;
+  logic [     HALF_W:0] hold_low_q;
+  logic [   HALF_W-1:0] hold_sys_high_q;
   logic [ELAPSED_W-1:0] hold_elapsed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,11 +170,12 @@ module sps_ptp_servo
       hold_elapsed_q  <= '0;
       holdover_cond_q <= 1'b0;
     end else begin
-      hold_low_q      <= {1'b0, sys_time_i[HALF_W-1:0]} - {1'b0, last_sync_q[HALF_W-1:0]};
+      hold_low_q <= {1'b0, sys_time_i[HALF_W-1:0]} - {1'b0, last_sync_q[HALF_W-1:0]};
       hold_sys_high_q <= sys_time_i[SYS_OUT_W-1:HALF_W];
-      hold_elapsed_q  <= {hold_sys_high_q - last_sync_q[SYS_OUT_W-1:HALF_W]
-                             - HALF_W'(hold_low_q[HALF_W]),
-                          hold_low_q[HALF_W-1:HOLD_SHIFT]};
+      hold_elapsed_q <= {
+        hold_sys_high_q - last_sync_q[SYS_OUT_W-1:HALF_W] - HALF_W'(hold_low_q[HALF_W]),
+        hold_low_q[HALF_W-1:HOLD_SHIFT]
+      };
       holdover_cond_q <= hold_elapsed_q >= ELAPSED_W'(cfg_i.holdover_timeout);
     end
   end
@@ -168,25 +184,25 @@ module sps_ptp_servo
   // Waiting sample and take
   // ===========================================================================
 
-  logic             wait_valid_q;
-  ptp_sample_t      wait_q;
-  logic [GAP_W-1:0] gap_q;
-  logic             wait_kept;
-  logic             take_ready;
-  logic             take;
-  logic             take_stale;
-  logic             incoming;
-  logic             replaced;
-  logic             stale_drop;
+  logic                    wait_valid_q;
+  ptp_sample_t             wait_q;
+  logic        [GAP_W-1:0] gap_q;
+  logic                    wait_kept;
+  logic                    take_ready;
+  logic                    take;
+  logic                    take_stale;
+  logic                    incoming;
+  logic                    replaced;
+  logic                    stale_drop;
 
-  assign wait_kept  = wait_valid_q && cfg_i.enable && !clear_i && !epoch_change;
+  assign wait_kept = wait_valid_q && cfg_i.enable && !clear_i && !epoch_change;
   assign stale_drop = wait_valid_q && cfg_i.enable && !clear_i && epoch_change;
   assign take_ready = wait_kept && !busy && (gap_q == '1) && (state_q != SERVO_DISABLED)
                    && !disable_pending_q && !clear_apply && !disable_apply && !enable_apply;
-  assign take       = take_ready && (wait_q.epoch == epoch_i);
+  assign take = take_ready && (wait_q.epoch == epoch_i);
   assign take_stale = take_ready && (wait_q.epoch != epoch_i);
-  assign incoming   = sample_valid_i && cfg_i.enable;
-  assign replaced   = incoming && wait_kept && !take_ready;
+  assign incoming = sample_valid_i && cfg_i.enable;
+  assign replaced = incoming && wait_kept && !take_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,17 +228,17 @@ module sps_ptp_servo
   // Stage 0: operands of the sample taken
   // ===========================================================================
 
-  ptp_sample_kind_e   kind_q;
-  logic               far_q;
-  logic [SEC_W-1:0]   far_sec_q;
-  logic [NS_W-1:0]    far_ns_q;
-  logic [EPOCH_W-1:0] sample_epoch_q;
-  logic               negative_q;
-  logic [CF_W-1:0] minuend_q;
-  logic [CF_W-1:0] subtrahend_q;
+  ptp_sample_kind_e               kind_q;
+  logic                           far_q;
+  logic             [  SEC_W-1:0] far_sec_q;
+  logic             [   NS_W-1:0] far_ns_q;
+  logic             [EPOCH_W-1:0] sample_epoch_q;
+  logic                           negative_q;
+  logic             [   CF_W-1:0] minuend_q;
+  logic             [   CF_W-1:0] subtrahend_q;
 
-  logic wait_sync;
-  logic wait_negative;
+  logic                           wait_sync;
+  logic                           wait_negative;
 
   assign wait_sync     = wait_q.kind == SAMPLE_SYNC;
   assign wait_negative = wait_q.value[CF_W-1];
@@ -248,7 +264,7 @@ module sps_ptp_servo
       far_ns_q       <= wait_q.far_ns;
       sample_epoch_q <= wait_q.epoch;
       negative_q     <= wait_negative;
-      minuend_q  <= (!wait_sync && wait_negative) ? '0 : wait_q.value;
+      minuend_q      <= (!wait_sync && wait_negative) ? '0 : wait_q.value;
       if (wait_sync && !loaded_q) begin
         subtrahend_q <= {16'b0, cfg_i.initial_delay, 16'b0};
       end else begin
@@ -272,12 +288,14 @@ module sps_ptp_servo
       negation_low_q   <= {1'b0, subtrahend_q[HALF_W-1:0]} - {1'b0, minuend_q[HALF_W-1:0]};
     end
     if (stage_q[2]) begin
-      difference_q <= {minuend_q[CF_W-1:HALF_W] - subtrahend_q[CF_W-1:HALF_W]
-                          - HALF_W'(difference_low_q[HALF_W]),
-                       difference_low_q[HALF_W-1:0]};
-      negation_q   <= {subtrahend_q[CF_W-1:HALF_W] - minuend_q[CF_W-1:HALF_W]
-                          - HALF_W'(negation_low_q[HALF_W]),
-                       negation_low_q[HALF_W-1:0]};
+      difference_q <= {
+        minuend_q[CF_W-1:HALF_W] - subtrahend_q[CF_W-1:HALF_W] - HALF_W'(difference_low_q[HALF_W]),
+        difference_low_q[HALF_W-1:0]
+      };
+      negation_q <= {
+        subtrahend_q[CF_W-1:HALF_W] - minuend_q[CF_W-1:HALF_W] - HALF_W'(negation_low_q[HALF_W]),
+        negation_low_q[HALF_W-1:0]
+      };
     end
   end
 
@@ -307,8 +325,8 @@ module sps_ptp_servo
       logic [HALF_W:0] below_low;
       logic [HALF_W:0] above_high;
       logic [HALF_W:0] below_high;
-      above_low  = {1'b0, threshold[t][15:0], 16'b0} - {1'b0, difference_low_q[HALF_W-1:0]};
-      below_low  = {1'b0, difference_low_q[HALF_W-1:0]} + {1'b0, threshold[t][15:0], 16'b0};
+      above_low = {1'b0, threshold[t][15:0], 16'b0} - {1'b0, difference_low_q[HALF_W-1:0]};
+      below_low = {1'b0, difference_low_q[HALF_W-1:0]} + {1'b0, threshold[t][15:0], 16'b0};
       above_high = {17'b0, threshold[t][31:16]}
                  - {difference_q[CF_W-1], difference_q[CF_W-1:HALF_W]}
                  - (HALF_W + 1)'(above_borrow_q[t]);
@@ -316,9 +334,9 @@ module sps_ptp_servo
                  + {17'b0, threshold[t][31:16]}
                  + (HALF_W + 1)'(below_carry_q[t]);
       above_borrow[t] = above_low[HALF_W];
-      below_carry[t]  = below_low[HALF_W];
-      above[t]        = above_high[HALF_W];
-      below[t]        = below_high[HALF_W];
+      below_carry[t] = below_low[HALF_W];
+      above[t] = above_high[HALF_W];
+      below[t] = below_high[HALF_W];
     end
   end
 
@@ -399,10 +417,10 @@ module sps_ptp_servo
       .chunk_first_i   (stage_q[2]),
       .chunk_last_i    (stage_q[5]),
       .chunk_i         (chunk),
-      .kp_i            (cfg_i.kp),
-      .ki_i            (cfg_i.ki),
-      .shift_i         (cfg_i.gain_shift),
-      .limit_i         (limit),
+      .kp_i            (kp_q),
+      .ki_i            (ki_q),
+      .shift_i         (gain_shift_q),
+      .limit_i         (limit_q),
       .integral_i      (integral_q),
       .integral_valid_o(integral_valid),
       .integral_o      (integral_new),
@@ -414,22 +432,23 @@ module sps_ptp_servo
   // Stage 4: decision
   // ===========================================================================
 
-  ptp_servo_state_e      decide_state;
-  logic                  decide_loaded;
-  logic [RUN_W-1:0]      decide_reject_run;
-  logic [LOCK_RUN_W-1:0] decide_lock_run;
-  logic [RUN_W-1:0]      decide_beyond_run;
-  logic                  decide_step;
-  logic                  decide_pi;
-  logic                  decide_load;
-  logic                  decide_update;
-  logic                  event_far;
-  logic                  event_negative;
-  logic                  event_outlier;
-  logic                  event_unlock;
+  ptp_servo_state_e                  decide_state;
+  logic                              decide_loaded;
+  logic             [     RUN_W-1:0] decide_reject_run;
+  logic             [LOCK_RUN_W-1:0] decide_lock_run;
+  logic             [     RUN_W-1:0] decide_beyond_run;
+  logic                              decide_step;
+  logic                              decide_pi;
+  logic                              decide_load;
+  logic                              decide_update;
+  logic                              event_far;
+  logic                              event_negative;
+  logic                              event_outlier;
+  logic                              event_unlock;
 
   always_comb begin
     logic account;
+    logic in_lock;
 
     decide_state      = state_q;
     decide_loaded     = loaded_q;
@@ -445,6 +464,7 @@ module sps_ptp_servo
     event_outlier     = 1'b0;
     event_unlock      = 1'b0;
     account           = 1'b0;
+    in_lock           = 1'b0;
 
     if (kind_q == SAMPLE_DELAY) begin
       // Delay filter
@@ -485,7 +505,8 @@ module sps_ptp_servo
         decide_beyond_run = '0;
       end else begin
         // Run of offsets beyond the step threshold
-        if (((decide_state == SERVO_LOCKING) || (decide_state == SERVO_LOCKED)) && beyond_step) begin
+        in_lock = (decide_state == SERVO_LOCKING) || (decide_state == SERVO_LOCKED);
+        if (in_lock && beyond_step) begin
           if (beyond_run_q == '1) begin
             decide_state      = SERVO_UNLOCKED;
             event_unlock      = 1'b1;
@@ -585,7 +606,7 @@ module sps_ptp_servo
     logic signed [FREQ_W-1:0] word;
     logic signed [FREQ_W-1:0] bound;
     word  = $signed(freq_i);
-    bound = $signed(FREQ_W'(limit));
+    bound = $signed(FREQ_W'(limit_q));
     if (word > bound) begin
       enable_integral = bound;
     end else if (word < -bound) begin
@@ -632,9 +653,10 @@ module sps_ptp_servo
       if (stage_q[FILTER_STAGE] && load_q) begin
         filter_q <= minuend_q;
       end else if (stage_q[FILTER_STAGE] && update_q) begin
-        filter_q <= {filter_q[CF_W-1:HALF_W] + filter_move_q[CF_W-1:HALF_W]
-                        + HALF_W'(filter_low_q[HALF_W]),
-                     filter_low_q[HALF_W-1:0]};
+        filter_q <= {
+          filter_q[CF_W-1:HALF_W] + filter_move_q[CF_W-1:HALF_W] + HALF_W'(filter_low_q[HALF_W]),
+          filter_low_q[HALF_W-1:0]
+        };
       end
 
       if (enable_apply) begin
@@ -689,10 +711,10 @@ module sps_ptp_servo
   end
 
   // A holdover update takes the epoch of the cycle in which the clock sees it
-  assign step_valid_o = step_valid_q;
-  assign step_o       = step_q;
-  assign freq_valid_o = freq_valid_q;
-  assign freq_o       = '{word: freq_q.word, epoch: freq_holdover_q ? epoch_i : freq_q.epoch};
+  assign step_valid_o    = step_valid_q;
+  assign step_o          = step_q;
+  assign freq_valid_o    = freq_valid_q;
+  assign freq_o          = '{word: freq_q.word, epoch: freq_holdover_q ? epoch_i : freq_q.epoch};
 
   assign state_o         = state_q;
   assign filter_loaded_o = loaded_q;
@@ -737,6 +759,7 @@ module sps_ptp_servo
   // Assertions
   // ===========================================================================
 
+  // verilog_format: off
   `SPS_ASSERT_KNOWN(a_servo_sample_valid_known, sample_valid_i)
   `SPS_ASSERT_KNOWN(a_servo_clear_known, clear_i)
   `SPS_ASSERT_KNOWN(a_servo_epoch_known, epoch_i)
@@ -763,5 +786,7 @@ module sps_ptp_servo
               freq_valid_o && !freq_holdover_q |-> freq_o.epoch == sample_epoch_q)
   `SPS_ASSERT(a_servo_step_ns, step_valid_o |-> step_o.ns < NS_PER_SEC)
   `SPS_ASSERT(a_servo_disabled_idle, (state_q == SERVO_DISABLED) |-> !busy && !take)
+
+  // verilog_format: on
 
 endmodule

@@ -33,8 +33,8 @@ module sps_ptp_servo_mul #(
 
   logic        [GAIN_W-1:0] gain_q;
   logic        [GAIN_W-1:0] gain;
-  logic signed [ GAIN_W:0] gain_signed;
-  logic signed [CHUNK_W:0] chunk_signed;
+  logic signed [  GAIN_W:0] gain_signed;
+  logic signed [ CHUNK_W:0] chunk_signed;
 
   // The gain of the first chunk holds for the whole operand
   assign gain         = chunk_first_i ? gain_i : gain_q;
@@ -111,10 +111,15 @@ module sps_ptp_servo_mul #(
     end
   end
 
+  // verilog_format: off
   `SPS_ASSERT_KNOWN(a_mul_valid_known, chunk_valid_i)
-  `SPS_ASSERT(a_mul_chunk_known, chunk_valid_i |-> !$isunknown({chunk_first_i, chunk_last_i, chunk_i}))
+  `SPS_ASSERT(a_mul_chunk_known,
+              chunk_valid_i |-> !$isunknown({chunk_first_i, chunk_last_i, chunk_i}))
   `SPS_ASSERT(a_mul_first_at_start, chunk_valid_i && (count_q == '0) |-> chunk_first_i)
-  `SPS_ASSERT(a_mul_last_at_end, chunk_valid_i |-> chunk_last_i == (count_q == COUNT_W'(CHUNKS - 1)))
+  `SPS_ASSERT(a_mul_last_at_end,
+              chunk_valid_i |-> chunk_last_i == (count_q == COUNT_W'(CHUNKS - 1)))
   `SPS_ASSERT(a_mul_product_known, product_valid_o |-> !$isunknown(product_o))
+
+  // verilog_format: on
 
 endmodule

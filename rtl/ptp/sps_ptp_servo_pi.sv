@@ -5,9 +5,9 @@
 module sps_ptp_servo_pi
   import sps_ptp_pkg::*;
 #(
-    parameter  int unsigned GAIN_W  = 16,
-    parameter  int unsigned CHUNK_W = 16,
-    parameter  int unsigned SHIFT_W = 6
+    parameter int unsigned GAIN_W  = 16,
+    parameter int unsigned CHUNK_W = 16,
+    parameter int unsigned SHIFT_W = 6
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -196,10 +196,13 @@ module sps_ptp_servo_pi
   // Assertions
   // ===========================================================================
 
+  // verilog_format: off
   `SPS_ASSERT(a_pi_products_together, p_valid == q_valid)
   `SPS_ASSERT(a_pi_integral_in_range,
               term_valid_q |-> ($signed(integral_i) <= $signed(FREQ_W'(FREQ_MAX_LIMIT)))
                             && ($signed(integral_i) >= -$signed(FREQ_W'(FREQ_MAX_LIMIT))))
   `SPS_ASSERT(a_pi_limit_range, term_valid_q |-> limit_i <= FREQ_MAX_LIMIT)
+
+  // verilog_format: on
 
 endmodule

@@ -19,8 +19,8 @@ module sps_ptp_servo_step
 
     // Step, from the cycle after near_load_i
     input  logic              far_i,
-    output logic [SEC_W-1:0]  sec_o,
-    output logic [ NS_W-1:0]  ns_o,
+    output logic [ SEC_W-1:0] sec_o,
+    output logic [  NS_W-1:0] ns_o,
     output logic [FRAC_W-1:0] frac_o
 );
 
@@ -45,8 +45,8 @@ module sps_ptp_servo_step
     return whole_t'(sec) * whole_t'(1_000_000_000);
   endfunction
 
-  logic signed [CF_W-17:0] whole;
-  logic [BOUNDS-1:0]       above;
+  logic signed [ CF_W-17:0] whole;
+  logic        [BOUNDS-1:0] above;
 
   assign whole = $signed(value_i[CF_W-1:16]);
 
@@ -57,9 +57,9 @@ module sps_ptp_servo_step
     end
   end
 
-  logic [BOUNDS-1:0]       above_q;
-  whole_t                  whole_q;
-  logic [TS_FRAC_W-1:0]    frac_q;
+  logic   [   BOUNDS-1:0] above_q;
+  whole_t                 whole_q;
+  logic   [TS_FRAC_W-1:0] frac_q;
 
   always_ff @(posedge clk_i) begin
     if (near_load_i) begin
@@ -70,10 +70,10 @@ module sps_ptp_servo_step
   end
 
   // The bounds are a thermometer code, so their count is the seconds
-  logic [COUNT_W-1:0] count;
-  logic signed [SEC_W-1:0] near_sec;
-  whole_t             near_base;
-  whole_t             near_ns;
+  logic        [COUNT_W-1:0] count;
+  logic signed [  SEC_W-1:0] near_sec;
+  whole_t                    near_base;
+  whole_t                    near_ns;
 
   always_comb begin
     count = '0;
@@ -142,11 +142,14 @@ module sps_ptp_servo_step
     end
   end
 
+  // verilog_format: off
   `SPS_ASSERT(a_step_value_range,
               near_load_i |-> ($signed(whole) >= -(48'sd1 <<< 31))
                            && ($signed(whole) < 48'sd6_500_000_000))
   `SPS_ASSERT(a_step_thermometer, near_q |-> ((above_q + 1'b1) & above_q) == '0)
   `SPS_ASSERT(a_step_near_ns, near_q && !far_i |-> (near_ns >= 0) && (near_ns < whole_t'(NS_LIMIT)))
   `SPS_ASSERT(a_step_far_ns, far_load_i |-> far_ns_i < NS_LIMIT)
+
+  // verilog_format: on
 
 endmodule
