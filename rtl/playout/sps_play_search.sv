@@ -31,10 +31,8 @@ module sps_play_search
     input logic              found_i,
     input logic [SLOT_W-1:0] found_slot_i,
 
-    // Slot metadata written by a stored packet
-    input logic                    meta_wr_i,
-    input logic       [SLOT_W-1:0] meta_wr_slot_i,
-    input slot_meta_t              meta_wr_data_i,
+    // Metadata of the first present slot, read in stage 4
+    input slot_meta_t meta_rd_i,
 
     // Due stored packet in stage 6, word fetch for the update
     output logic                   stage_due_o,
@@ -51,25 +49,11 @@ module sps_play_search
   localparam int unsigned HALF_DL_W = DEADLINE_W / 2;
 
   // ===========================================================================
-  // Stage 4: metadata of the first present slot
+  // Stage 4: first present slot
   // ===========================================================================
 
-  slot_meta_t              meta_rd;
-  logic                    s5_found_q;
-  logic       [SLOT_W-1:0] s5_slot_q;
-
-  sps_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH(SLOT_META_W)
-  ) u_meta_ram (
-      .clk_i    (clk_i),
-      .rd_en_i  (found_i),
-      .rd_addr_i(found_slot_i),
-      .rd_data_o(meta_rd),
-      .wr_en_i  (meta_wr_i),
-      .wr_addr_i(meta_wr_slot_i),
-      .wr_data_i(meta_wr_data_i)
-  );
+  logic              s5_found_q;
+  logic [SLOT_W-1:0] s5_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,13 +88,13 @@ module sps_play_search
     search.seq      = pointer5_i + EXT_W'(search_offset);
     search.seq_next = pointer5_i + EXT_W'(search_offset) + 1'b1;
     search.slot     = s5_slot_q;
-    search.length   = meta_rd.length;
-    search.deadline = meta_rd.deadline;
+    search.length   = meta_rd_i.length;
+    search.deadline = meta_rd_i.deadline;
   end
 
   // now >= deadline, serially in DEADLINE_W bits. The high half is formed
   // for both values of the low half's borrow.
-  assign deadline5 = (kind5_i == OP_STORE) ? deadline5_i : meta_rd.deadline;
+  assign deadline5 = (kind5_i == OP_STORE) ? deadline5_i : meta_rd_i.deadline;
   assign due_lo    = {1'b0, now_i[HALF_DL_W-1:0]} - {1'b0, deadline5[HALF_DL_W-1:0]};
   assign due_hi0   = now_i[DEADLINE_W-1:HALF_DL_W] + ~deadline5[DEADLINE_W-1:HALF_DL_W] + 1'b1;
   assign due_hi1   = now_i[DEADLINE_W-1:HALF_DL_W] + ~deadline5[DEADLINE_W-1:HALF_DL_W];

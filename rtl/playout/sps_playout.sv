@@ -279,6 +279,9 @@ module sps_playout
 
   play_state_t              state_rd;
   ring_t                    ring_rd;
+  slot_meta_t               meta_rd;
+  logic                     found;
+  logic        [SLOT_W-1:0] found_slot;
   logic                     state_wr;
   play_state_t              state_wr_data;
   logic                     ring_wr;
@@ -309,6 +312,20 @@ module sps_playout
       .wr_en_i  (ring_wr),
       .wr_addr_i(init_q ? param_flow_i : init_flow_q),
       .wr_data_i(init_q ? ring_t'{ring_base: param_i.ring_base, ring_log: param_i.ring_log} : '0)
+  );
+
+  // The metadata of the first present slot is read in stage 4
+  sps_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(SLOT_META_W)
+  ) u_meta_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (found),
+      .rd_addr_i(found_slot),
+      .rd_data_o(meta_rd),
+      .wr_en_i  (commit_store),
+      .wr_addr_i(cur[7].op.slot),
+      .wr_data_i(slot_meta_t'{deadline: cur[7].op.deadline, length: cur[7].op.length})
   );
 
   // ===========================================================================
@@ -366,8 +383,6 @@ module sps_playout
   // Stages 4 to 6: candidate of the search, deadline compare, word fetch
   // ===========================================================================
 
-  logic                         found;
-  logic       [     SLOT_W-1:0] found_slot;
   logic                         fetch;
   logic       [SLOT_WORD_W-1:0] fetch_word;
   candidate_t                   s7_search_q;
@@ -392,9 +407,7 @@ module sps_playout
       .other6_word_i   (cur[6].other.slot[SLOT_W-1:BIT_W]),
       .found_i         (found),
       .found_slot_i    (found_slot),
-      .meta_wr_i       (commit_store),
-      .meta_wr_slot_i  (cur[7].op.slot),
-      .meta_wr_data_i  (slot_meta_t'{deadline: cur[7].op.deadline, length: cur[7].op.length}),
+      .meta_rd_i       (meta_rd),
       .stage_due_o     (stage_due),
       .fetch_o         (fetch),
       .fetch_word_o    (fetch_word),
