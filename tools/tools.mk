@@ -81,13 +81,14 @@ test-sim2:
 # every unit is laid out alone from pnr/config.mk and the synthesis SDC.
 # The egress and playout are laid out by their parts. The shaper's priority
 # queue is laid out at 64 leaves, and the regulator and scheduler around it
-# at 64 flows.
+# at 64 flows. The regulator's flow pipeline, which holds no queue, is laid
+# out at the design's 512 flows as well.
 PNR_UNITS ?= sps_rx_parser sps_flow_lookup sps_merge sps_buffer_writer \
              sps_regs sps_stats sps_time_base \
              sps_egress_reader sps_egress_editor sps_egress_buffer sps_egress_launch \
              sps_time_map sps_play_arbiter sps_present_plane sps_play_pick \
-             sps_play_timer sps_play_flush sps_play_issue \
-             sps_shaper_release sps_pqueue sps_regulator sps_scheduler
+             sps_play_timer sps_play_flush sps_play_issue sps_play_search sps_play_output \
+             sps_shaper_release sps_pqueue sps_regulator sps_regulator_pipe sps_scheduler
 PNR_PARAMS_sps_pqueue ?= LEAVES=64 KEY_W=48
 PNR_PARAMS_sps_play_arbiter ?= CREDITS=2
 PNR_PARAMS_sps_regulator ?= FLOWS=64
