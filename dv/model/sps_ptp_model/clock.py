@@ -22,7 +22,8 @@ PPS_WIDTH_RESET = 48_000
 
 # Cycles from the command cycle k of a clock command to its effect
 STEP_APPLY = 3          # SET and STEP applied in k + 3, ToD(k + 4) changes
-INC_APPLY = 4           # FREQ and NOMINAL_INC used from inc(k + 4)
+INC_APPLY = 4           # a FREQ command is used from inc(k + 4)
+CONFIG_APPLY = 3        # NOMINAL_INC and FREQ_MAX act from inc(k + 3)
 SNAPSHOT_TAKE = 1       # snapshot of ToD(k + 1)
 ARMED_FROM = 2          # ARM and DISARM visible in ARMED from k + 2
 FIRE_FROM = 3           # an ARM fires from k + 3
@@ -206,10 +207,10 @@ class Clock:
             self.begin_actions[k + SNAPSHOT_TAKE].append(("snapshot", None))
 
     def write_nominal(self, k, value):
-        self.end_actions[k + INC_APPLY - 1].append(("nominal", value))
+        self.end_actions[k + CONFIG_APPLY - 1].append(("nominal", value))
 
     def write_freq_max(self, k, value):
-        self.end_actions[k + INC_APPLY - 1].append(("freq_max", value))
+        self.end_actions[k + CONFIG_APPLY - 1].append(("freq_max", value))
 
     def arm(self, k, config):
         self.begin_actions[k + ARMED_FROM].append(("armed", None))

@@ -61,6 +61,8 @@ class PtpCore:
         self.port_storage = [{offset: reg.reset for offset, reg in r.PORT_STORAGE.items()}
                              for _ in range(ports)]
         self.pending = defaultdict(list)
+        self.to_matcher = {}
+        self.irq_line = 0
         self.produced = defaultdict(list)
         self.offered_cycle = defaultdict(list)
         self.servo_enabled = False
@@ -92,7 +94,7 @@ class PtpCore:
         clock = self.clock
         return CycleOutputs(
             sys_time=clock.sys_time_out(), ptp_time=clock.ptp_time_out(), pps=clock.pps(),
-            perout=clock.perout(), step=clock.step_out(), irq=self.irq.line(),
+            perout=clock.perout(), step=clock.step_out(), irq=self.irq_line,
             in_ready=[int(port.in_ready()) for port in self.tx],
             tx_out=[port.presented() for port in self.tx])
 
@@ -123,6 +125,9 @@ class PtpCore:
         clock = self.clock
         c = clock.cycle
 
+        # Register writes act in their command cycle, before the events of that cycle
+        responses = [self.write(c, address, data, strobes) for address, data, strobes in writes]
+
         # Streams
         for port, beat in rx_beats.items():
             event = self.rx[port].beat(c, beat, clock, self.port_config(port))
@@ -133,6 +138,14 @@ class PtpCore:
                                          lambda port=port: self.port_config(port))
             for event in events:
                 self.pending[event.cycle].append(event)
+
+        # Messages that left the slave port in the previous cycle reach the matcher
+        arriving = self.to_matcher.pop(c, None)
+        if arriving is not None:
+            self.matcher.cycle(clock.epoch, rx=arriving[0], tx=arriving[1])
+            for name in self.matcher.pulses:
+                if name in r.MATCH_COUNTERS:
+                    self.counters.add_core(r.MATCH_COUNTERS[name])
 
         # Port events leaving in this cycle
         match_rx = None
@@ -150,10 +163,7 @@ class PtpCore:
                 elif event.direction == "tx" and kind == DELAY_REQ:
                     match_tx = self._match_message(event)
         if match_rx is not None or match_tx is not None:
-            self.matcher.cycle(clock.epoch, rx=match_rx, tx=match_tx)
-            for name in self.matcher.events:
-                if name in r.MATCH_COUNTERS:
-                    self.counters.add_core(r.MATCH_COUNTERS[name])
+            self.to_matcher[c + 1] = (match_rx, match_tx)
 
         # External event records
         for index, seq, value in clock.records_due():
@@ -165,13 +175,11 @@ class PtpCore:
         if self.records.level():
             self.irq.set(r.IRQ_RECORD_READY)
 
-        # Register writes
-        for address, data, strobes in writes:
-            self.write(c, address, data, strobes)
-
         events = clock.end_cycle()
         if events.applied_sw_step:
             self.counters.add_core(r.SW_STEPS)
+        self.irq_line = self.irq.line()
+        return responses
 
     def _match_message(self, event):
         stamp = event.stamp
@@ -183,6 +191,15 @@ class PtpCore:
         record = Record(source, index, message.msg_type, message.domain, message.seq_id,
                         message.source_port, stamp.sec, stamp.ns, stamp.frac)
         self._offer_record(source_number(self.ports, source, index), record)
+
+    def overloaded(self, window=8):
+        """Records were offered faster than one per cycle over some window, or the
+        record queue filled, so the datasheet allows drops that the model's
+        arbiter may not make."""
+        if self.records.peak >= r.RECORD_QUEUE_DEPTH:
+            return True
+        cycles = sorted(cycle for offered in self.offered_cycle.values() for cycle in offered)
+        return any(cycles[index + window] - cycles[index] < window for index in range(len(cycles) - window))
 
     def _offer_record(self, number, record):
         self.produced[number].append(record)
@@ -203,11 +220,33 @@ class PtpCore:
     def response(self, address):
         return r.OKAY if r.decode(address, self.ports) is not None else r.SLVERR
 
+    def refused(self, address, data, strobes):
+        """Writes that the control port refuses with SLVERR and no effect."""
+        storage = self.storage
+        mask = r.strobe_mask(strobes)
+        if address == r.CLOCK_CMD and strobes & 1:
+            command = data & 3
+            if command in (r.CMD_SET, r.CMD_STEP) and storage[r.CLOCK_NS] >= r.NS_PER_SEC:
+                return True
+            return command == r.CMD_FREQ and bool(storage[r.SERVO_CTRL] & r.SERVO_ENABLE)
+        if address in (r.FREQ_MAX, r.SLAVE_PORT):
+            reg = r.STORAGE[address]
+            new = (storage[address] & ~mask | data & mask) & reg.mask
+            return new > r.FREQ_MAX_LIMIT if address == r.FREQ_MAX else new >= self.ports
+        if address == r.PEROUT_CTRL and strobes & 1 and data & r.PEROUT_ARM:
+            fraction = storage[r.PEROUT_PERIOD_FRAC]
+            num, den = fraction & 0xFFFF, fraction >> 16
+            return (bool(data & r.PEROUT_DISARM) or (num != 0 and num >= den)
+                    or (storage[r.PEROUT_PERIOD_NS] == 0 and num == 0)
+                    or storage[r.PEROUT_NS] >= r.NS_PER_SEC)
+        return False
+
     def write(self, k, address, data, strobes):
+        """A write whose command cycle is k; return its response."""
         kind = r.decode(address, self.ports)
         address &= 0xFFFC
         mask = r.strobe_mask(strobes)
-        if kind is None:
+        if kind is None or self.refused(address, data, strobes):
             return r.SLVERR
         if kind[0] == "storage":
             reg = kind[1]

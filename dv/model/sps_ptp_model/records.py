@@ -91,6 +91,7 @@ class Records:
         self.queue = deque()
         self.last = self.sources - 1
         self.latch = None
+        self.peak = 0
         self.drops = [0] * self.sources
         self.moved = []
 
@@ -111,6 +112,7 @@ class Records:
             source = (self.last + offset) % self.sources
             if self.queues[source]:
                 self.queue.append(self.queues[source].popleft())
+                self.peak = max(self.peak, len(self.queue))
                 self.last = source
                 return source
         return None

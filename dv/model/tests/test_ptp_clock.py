@@ -214,3 +214,13 @@ def test_input_high_at_reset_end_makes_no_event():
 @pytest.mark.parametrize("freq_max", [0, 1, 1 << 24, (1 << 25) - 1])
 def test_clamp_never_exceeds_2_24(freq_max):
     assert abs(effective_increment(NOMINAL_INC_RESET, 0x7FFF_FFFF, freq_max) - NOMINAL_INC_RESET) <= 1 << 24
+
+
+def test_nominal_increment_from_inc_k_plus_3():
+    clock = Clock()
+    run(clock, 5)
+    clock.write_nominal(clock.cycle, 3 << 32)
+    run(clock, 2)
+    assert clock.increment() == NOMINAL_INC_RESET
+    run(clock, 1)
+    assert clock.increment() == 3 << 32

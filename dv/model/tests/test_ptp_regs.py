@@ -52,12 +52,13 @@ def test_reset_values():
     assert core.read(r.CONFIG) == 4
     assert core.read(r.NOMINAL_INC_HI) == 2 and core.read(r.NOMINAL_INC_LO) == 0x15555555
     assert core.read(r.FREQ_MAX) == 1 << 24 and core.read(r.PPS_WIDTH) == 48_000
-    assert core.read(r.SERVO_SHIFT) == 0x318 and core.read(r.LOCK_COUNT) == 8
+    assert core.read(r.SERVO_SHIFT) == 0x218 and core.read(r.LOCK_COUNT) == 16
+    assert core.read(r.SERVO_KP) == 25_655 and core.read(r.SERVO_KI) == 10_995
     assert core.read(r.HOLDOVER_TIMEOUT) == 1_953_125
 
 
 @pytest.mark.parametrize("address", [0x00C, 0x01C, 0x064, 0x0B4, 0x114, 0x180, 0x1E0, 0x24C, 0x27C,
-                                     0x324, 0x434, 0x500, 0x5C0, 0x64C, 0x700, 0xFFFC])
+                                     0x324, 0x434, 0x500, 0x5C0, 0x650, 0x700, 0xFFFC])
 def test_unmapped_addresses_answer_slverr(address):
     core = new_core()
     assert core.response(address) == r.SLVERR and core.read(address) == 0
@@ -132,3 +133,24 @@ def test_receive_counts_and_record():
     idle(core, 8)
     assert core.counters.port[2][:6] == [1, 1, 0, 0, 0, 1]
     assert [record.seq_id for record in core.produced[2]] == [5]
+
+
+def test_refused_writes_have_no_effect():
+    core = new_core()
+    assert core.write(0, r.CLOCK_NS, 1_000_000_000, 0xF) == r.OKAY
+    assert core.write(0, r.CLOCK_CMD, r.CMD_SET, 0xF) == r.SLVERR
+    assert core.write(0, r.CLOCK_CMD, r.CMD_STEP, 0xF) == r.SLVERR
+    assert core.write(0, r.CLOCK_CMD, r.CMD_SET, 0xE) == r.OKAY
+    assert core.write(0, r.FREQ_MAX, (1 << 24) + 1, 0xF) == r.SLVERR
+    assert core.read(r.FREQ_MAX) == 1 << 24
+    assert core.write(0, r.FREQ_MAX, 100, 0xF) == r.OKAY
+    assert core.write(0, r.SLAVE_PORT, 4, 0xF) == r.SLVERR and core.read(r.SLAVE_PORT) == 0
+    assert core.write(0, r.PEROUT_CTRL, r.PEROUT_ARM, 0xF) == r.SLVERR
+    core.write(0, r.PEROUT_PERIOD_NS, 10, 0xF)
+    assert core.write(0, r.PEROUT_CTRL, r.PEROUT_ARM | r.PEROUT_DISARM, 0xF) == r.SLVERR
+    core.write(0, r.PEROUT_PERIOD_FRAC, 3 << 16 | 3, 0xF)
+    assert core.write(0, r.PEROUT_CTRL, r.PEROUT_ARM, 0xF) == r.SLVERR
+    core.write(0, r.PEROUT_PERIOD_FRAC, 3 << 16 | 2, 0xF)
+    assert core.write(0, r.PEROUT_CTRL, r.PEROUT_ARM, 0xF) == r.OKAY
+    core.write(0, r.SERVO_CTRL, r.SERVO_ENABLE, 0xF)
+    assert core.write(0, r.CLOCK_CMD, r.CMD_FREQ, 0xF) == r.SLVERR

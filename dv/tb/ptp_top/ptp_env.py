@@ -2,6 +2,8 @@
 # ptp_env.py : testbench environment of sps_ptp_top
 # =============================================================================
 
+import os
+import pickle
 import random
 import sys
 from dataclasses import dataclass, field
@@ -40,6 +42,7 @@ STREAM_TX_IN_READY = 8
 STREAM_TX_OUT_VALID = 12
 STREAM_TX_OUT_READY = 16
 
+# Each channel has its valid and ready bits side by side, valid first
 AXIL_AW = 0
 AXIL_W = 2
 AXIL_B = 4
@@ -215,14 +218,17 @@ class PtpEnv:
         await self.reset(reset_cycles)
 
     async def reset(self, cycles=8):
-        """Hold rst_ni low for cycles edges; return in the first cycle after reset."""
+        """Hold rst_ni low for cycles cycles; return in the first cycle after reset."""
         dut = self.dut
+        start = self.cycle + 1
+        await self.wait_cycle(start)
         dut.rst_ni.value = 0
-        await ClockCycles(dut.clk_i, cycles)
+        await self.wait_cycle(start + cycles)
         dut.rst_ni.value = 1
-        for _ in range(r.RESET_RELEASE_EDGES):
-            await RisingEdge(dut.clk_i)
-        self.reset_cycles.append(self.cycle)
+        # Released at the third edge that samples rst_ni high
+        first = start + cycles + r.RESET_RELEASE_EDGES
+        await self.wait_cycle(first)
+        self.reset_cycles.append(first - 1)
 
     def first_cycle_after_reset(self):
         return self.reset_cycles[-1] + 1
@@ -578,6 +584,10 @@ async def finish(env, drain=True, counters=True, power_up=False):
         env.core_counts = await registers.core_counters()
         env.irq_status = await registers.get(r.IRQ_STATUS)
     await env.cycles(2 * 16 + 8)
+    dump = os.environ.get("SPS_TRACE_DUMP")
+    if dump:
+        with open(dump, "wb") as handle:
+            pickle.dump(env.trace, handle)
     scoreboard = Scoreboard(env, env.dut._log)
     scoreboard.check_power_up = power_up
     errors = scoreboard.run()

@@ -141,20 +141,19 @@ class Scoreboard:
                 self._judge_read(entry)
                 window.remove(entry)
 
-            if cycle in write_responses:
-                write, resp = write_responses[cycle]
-                expected = core.response(write[0])
-                self.checked["write"] += 1
-                if resp != expected:
-                    self.error("write response", f"cycle {cycle}: write of {write[0]:#06x} answered {resp}, "
-                               f"expected {expected}")
-                if write[0] & 0xFFFC == r.SERVO_CTRL and write[1] & r.SERVO_ENABLE:
-                    self.skip_clock = True
-
             rx = {port: self._beat(beat) for port, beat in trace.rx.get(cycle, {}).items()}
             tx = {port: self._beat(beat) for port, beat in trace.tx_in.get(cycle, {}).items()}
             ready = trace.stream[cycle] >> tb.STREAM_TX_OUT_READY & 0xF
-            core.cycle(rx, tx, ready, writes.get(cycle, ()))
+            writes_now = writes.get(cycle, ())
+            responses = core.cycle(rx, tx, ready, writes_now)
+            for write, expected in zip(writes_now, responses):
+                resp = write_responses[cycle][1]
+                self.checked["write"] += 1
+                if resp != expected:
+                    self.error("write response", f"cycle {cycle}: write of {write[1]:#x} to {write[0]:#06x} "
+                               f"answered {resp}, expected {expected}")
+                if write[0] & 0xFFFC == r.SERVO_CTRL and write[1] & r.SERVO_ENABLE:
+                    self.skip_clock = True
             for port in core.tx:
                 for text in port.errors:
                     self.error("model", text)
@@ -183,7 +182,7 @@ class Scoreboard:
         if stream >> tb.STREAM_TX_IN_READY & 0xF or stream >> tb.STREAM_TX_OUT_VALID & 0xF:
             self.error("reset", f"cycle {cycle}: tx_in tready or tx_out tvalid high in reset")
         ready_mask = 1 << (tb.AXIL_AW + 1) | 1 << (tb.AXIL_W + 1) | 1 << (tb.AXIL_AR + 1)
-        valid_mask = 1 << (tb.AXIL_B + 1) | 1 << (tb.AXIL_R + 1)
+        valid_mask = 1 << tb.AXIL_B | 1 << tb.AXIL_R
         if axil & (ready_mask | valid_mask):
             self.error("reset", f"cycle {cycle}: AXI4-Lite ready or valid high in reset ({axil:#05x})")
         if misc & 0xF:
@@ -223,7 +222,10 @@ class Scoreboard:
             self.checked["tx beats"] += 1
             seen = trace.tx_out[cycle][port]
             if not self._same_beat(seen, expected):
-                self.error("tx_out beat", f"cycle {cycle} port {port}: {self._beat_difference(seen, expected)}")
+                entry = core.tx[port].output
+                egress = entry[1].egress if entry is not None and entry[1] is not None else None
+                note = f", model egress {egress.sec}.{egress.ns:09d} + {egress.frac:#06x}/2^16" if egress else ""
+                self.error("tx_out beat", f"cycle {cycle} port {port}: {self._beat_difference(seen, expected)}{note}")
 
     @staticmethod
     def _same_beat(seen, expected):
@@ -287,7 +289,7 @@ class Scoreboard:
 
     def _drop_related(self, core, word):
         """Reads that depend on the arbiter when records were dropped."""
-        if not any(core.records.drops) and not self._design_dropped(core):
+        if not core.overloaded() and not any(core.records.drops) and not self._design_dropped(core):
             return False
         ports = core.ports
         drop_addresses = {r.port_counter(port, index) for port in range(ports) for index in (11, 12)}
@@ -313,7 +315,7 @@ class Scoreboard:
             core.records.latch = None
             if data != 0:
                 self.error("record", f"cycle {cycle}: word 0 {data:#x} with VALID clear")
-            if not any(core.records.drops):
+            if not core.overloaded():
                 late = self._oldest_unread(core, segment, issued - RECORD_LATENCY)
                 if late is not None:
                     self.error("record", f"cycle {cycle}: queue read empty while a record of source {late[0]} "
@@ -393,8 +395,9 @@ class Scoreboard:
             if dropped != segment.skipped[number] + unread:
                 self.error("record drops", f"source {number}: {produced} produced, {segment.read[number]} read, "
                            f"{segment.skipped[number]} skipped and {unread} unread, drop counter {dropped}")
-            if core.records.drops[number] == 0 and dropped:
-                self.error("record drops", f"source {number}: {dropped} dropped where the model drops none")
+            if not core.overloaded() and dropped:
+                self.error("record drops", f"source {number}: {dropped} dropped at a load of at most one "
+                           f"record per cycle")
 
     def _drop_counter_address(self, core, number):
         ports = core.ports

@@ -18,8 +18,8 @@ MODEL = ROOT / "dv" / "model"
 TOPLEVEL = "tb_ptp_top"
 
 # Longest first, so that parallel sessions finish together
-MODULES = ["test_ptp_top_streams", "test_ptp_top_random", "test_ptp_top_one_step", "test_ptp_top_records",
-           "test_ptp_top_clock", "test_ptp_top_reset", "test_ptp_top_registers"]
+MODULES = ["test_closed_loop", "test_ptp_top_streams", "test_ptp_top_random", "test_ptp_top_one_step",
+           "test_ptp_top_records", "test_ptp_top_clock", "test_ptp_top_reset", "test_ptp_top_registers"]
 
 
 # =============================================================================
