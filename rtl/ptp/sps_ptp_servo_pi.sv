@@ -94,28 +94,33 @@ module sps_ptp_servo_pi
   function automatic logic [TERM_W-1:0] shift_clamp(input logic [PRODUCT_W-1:0] product,
                                                     input logic [SHIFT_W-1:0] shift);
     logic signed [PRODUCT_W-1:0] shifted;
-    logic                        fits;
+    logic        [   TERM_W-1:0] term;
     shifted = $signed(product) >>> shift;
-    fits    = (shifted[PRODUCT_W-1:TERM_W-1] == '0) || (shifted[PRODUCT_W-1:TERM_W-1] == '1);
-    if (fits) begin
-      return shifted[TERM_W-1:0];
+    if ((shifted[PRODUCT_W-1:TERM_W-1] == '0) || (shifted[PRODUCT_W-1:TERM_W-1] == '1)) begin
+      term = shifted[TERM_W-1:0];
+    end else if (shifted[PRODUCT_W-1]) begin
+      term = {1'b1, {(TERM_W - 1) {1'b0}}};
+    end else begin
+      term = {1'b0, {(TERM_W - 1) {1'b1}}};
     end
-    return shifted[PRODUCT_W-1] ? {1'b1, {(TERM_W - 1) {1'b0}}} : {1'b0, {(TERM_W - 1) {1'b1}}};
+    return term;
   endfunction
 
   function automatic logic [FREQ_W-1:0] saturate(input logic [SUM_W-1:0] sum,
                                                  input logic [FREQ_MAX_W-1:0] limit);
     logic signed [LIMIT_CMP_W-1:0] wide;
     logic signed [LIMIT_CMP_W-1:0] bound;
+    logic        [     FREQ_W-1:0] word;
     wide  = LIMIT_CMP_W'($signed(sum));
     bound = $signed({{(LIMIT_CMP_W - FREQ_MAX_W) {1'b0}}, limit});
     if (wide > bound) begin
-      return FREQ_W'(bound);
+      word = FREQ_W'(bound);
+    end else if (wide < -bound) begin
+      word = FREQ_W'(-bound);
+    end else begin
+      word = FREQ_W'(wide);
     end
-    if (wide < -bound) begin
-      return FREQ_W'(-bound);
-    end
-    return FREQ_W'(wide);
+    return word;
   endfunction
 
   // ===========================================================================

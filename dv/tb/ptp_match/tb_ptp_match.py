@@ -91,8 +91,8 @@ class MatchBench:
         self.expected = deque()
         self.counts = {name: 0 for name in EVENT_NAMES}
         self.model_counts = {name: 0 for name in m.MATCH_EVENTS}
+        assert set(m.MATCH_EVENTS) == set(EVENT_NAMES)
         self.samples = []
-        self.compare = True
 
     async def start(self):
         dut = self.dut
@@ -139,7 +139,7 @@ class MatchBench:
         if clear:
             self.model.clear()
         sample = self.model.cycle(self.epoch, rx=rx, tx=tx)
-        for name in self.model.events:
+        for name in self.model.pulses:
             self.model_counts[name] += 1
         if sample is not None:
             self.expected.append((self.clocks + LATENCY, sample))
@@ -155,11 +155,6 @@ class MatchBench:
         for name, value in events.items():
             self.counts[name] += value
         valid = int(dut.sample_valid_o.value)
-        if not self.compare:
-            self.expected.clear()
-            if valid:
-                self.samples.append(unpack(SAMPLE_FIELDS, int(dut.sample_o.value)))
-            return
         due = self.expected and self.expected[0][0] == self.clocks
         assert not self.expected or self.expected[0][0] >= self.clocks, "sample missed"
         assert valid == int(bool(due)), (
@@ -182,10 +177,8 @@ class MatchBench:
             await self.tick()
         assert not self.expected
 
-    def check_counts(self, skip=()):
+    def check_counts(self):
         for name in m.MATCH_EVENTS:
-            if name in skip:
-                continue
             assert self.counts[name] == self.model_counts[name], (
                 f"{name}: {self.counts[name]} counted, model {self.model_counts[name]}")
 
@@ -203,7 +196,7 @@ class Traffic:
         self.bench = bench
         self.local = 1_700_000_000 * SECOND + rng.randrange(SECOND)
         self.sequence = rng.randrange(1 << 16)
-        self.sent = []
+        self.bad_rate = 0.02
 
     def stamp(self):
         rng = self.rng
@@ -230,6 +223,9 @@ class Traffic:
         """Body seconds and ns of a master time some distance from a stamp."""
         value = stamp.sec * SECOND + stamp.ns - self.difference_ns()
         sec, ns = divmod(value, SECOND)
+        if self.rng.random() < self.bad_rate:
+            # ns of 10^9 and above, which no master sends
+            ns = self.rng.choice((SECOND, (1 << 32) - 1, self.rng.randrange(SECOND, 1 << 32)))
         return m.wrap(sec, 48), ns
 
     def correction(self):
@@ -337,10 +333,6 @@ async def random_traffic(bench, rng, cycles, exchanges_per_cycle=0.2, epoch_rate
         if rng.random() < epoch_rate:
             bench.epoch = (bench.epoch + 1) % 16
         clear = rng.random() < clear_rate
-        if (rx is not None and tx is not None and rx.msg_type == m.MSG_SYNC
-                and rx.epoch != bench.epoch and tx.epoch != bench.epoch):
-            # Both stale in one cycle count twice, which a test of its own checks
-            tx = replace(tx, epoch=bench.epoch)
         await bench.tick(rx=rx, tx=tx, clear=clear)
 
 
@@ -466,6 +458,7 @@ async def stale_in_both_directions(dut):
         for _ in range(rng.randrange(0, 3)):
             await bench.tick()
     await bench.drain()
+    bench.check_counts()
     assert bench.counts["stale_epoch"] == 2 * pairs, bench.counts
 
 
@@ -474,12 +467,12 @@ async def bad_origin(dut):
     # An origin with ns of 10^9 or more gives no sample and clears the waiting Sync
     rng = random.Random(6)
     bench = MatchBench(dut)
-    bench.compare = False
     await bench.start()
     traffic = Traffic(rng, bench)
     traffic.source = lambda: (PARENT, DOMAIN)
     traffic.difference_ns = lambda: rng.randrange(-10_000, 10_000)
     traffic.epoch_of_stamp = lambda: bench.epoch
+    traffic.bad_rate = 0
     samples = 0
     for _ in range(40):
         sync, follow_up = traffic.sync(True)
@@ -494,7 +487,7 @@ async def bad_origin(dut):
         samples += 1
     for _ in range(LATENCY + 4):
         await bench.tick()
-    dut._log.info(f"counts {bench.counts}")
+    bench.check_counts()
     assert bench.counts["bad_origin"] == 80, bench.counts
     assert bench.counts["follow_up_unmatched"] == 40, bench.counts
     assert bench.counts["sync_sample"] == samples, bench.counts

@@ -23,8 +23,6 @@ from sps_ptp_model import match as m  # noqa: E402
 from sps_ptp_model import servo as s  # noqa: E402
 from sps_ptp_model.plant import Grandmaster, Plant, Tod, delay_req  # noqa: E402
 
-import os
-DEBUG = os.environ.get('SERVO_DEBUG') == '1'
 NS = 1 << 16
 SECOND = 1_000_000_000
 CLOCK_NS = 2
@@ -177,7 +175,6 @@ class ServoBench:
         self.steps_applied = 0
         self.records = []
         self.results_seen = 0
-        self.trace = []
 
     # =========================================================================
     # Start
@@ -312,8 +309,6 @@ class ServoBench:
         # Arrival
         if sample is not None and self.enable:
             self._model_call(model.receive, sample, epoch)
-        if DEBUG:
-            self.trace.append((self.clocks, self.model_counts["sample_replaced"]))
 
     def _model_call(self, method, *args):
         result = method(*args)
@@ -326,11 +321,6 @@ class ServoBench:
         events = unpack(tuple((name, 1) for name in EVENT_NAMES), int(dut.events_o.value))
         for name, value in events.items():
             self.counts[name] += value
-        if DEBUG and self.trace and len(self.trace) > 1:
-            clocks, replaced = self.trace[-2]
-            if replaced != self.counts["sample_replaced"]:
-                raise AssertionError(f"replaced {self.counts['sample_replaced']} model {replaced} "
-                                     f"at clock {clocks}, busy {self.busy()}, last take {self.last_take}")
 
         due = [entry for entry in self.expected if entry.cycle == self.clocks]
         for entry in due:
@@ -416,7 +406,7 @@ class ServoBench:
 
     async def set_enable(self, enable):
         self.enable = enable
-        self.plant.set_servo_enable(self.cycle - 1, enable)
+        self.plant.set_servo_enable(max(self.cycle - 1, self.plant.segments[-1].start), enable)
         await self.tick()
 
     # =========================================================================

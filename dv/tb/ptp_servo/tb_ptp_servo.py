@@ -339,3 +339,113 @@ async def random_rules(dut):
         await bench.settle()
         bench.check_counts()
         dut._log.info(f"run {run}: {bench.counts}")
+
+
+# =============================================================================
+# Take and enable rules
+# =============================================================================
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def stale_at_take(dut):
+    # A sample that arrives with an old epoch is dropped at its take and is not
+    # counted as taken
+    bench = ServoBench(dut)
+    await bench.start()
+    await bench.settle(70)
+    old = bench.plant.epoch(bench.cycle)
+    bench.plant.step_tod(bench.cycle, 1 << 32)
+    await bench.tick()
+    await bench.tick()
+    await bench.deliver(m.Sample(m.SAMPLE_SYNC, False, 5_000 * NS, None, None, old))
+    await bench.settle()
+    assert bench.counts["sample_stale"] == 1
+    assert bench.counts["sample_taken"] == 0
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def enable_integral_saturates(dut):
+    # The integral term takes the clock's word clamped to the frequency limit
+    bench = ServoBench(dut, config=default_config(freq_max=1 << 20))
+    await bench.start()
+    await bench.set_enable(False)
+    await bench.settle()
+    for word, integral in ((-(1 << 24) - 5_000, -(1 << 20)), ((1 << 20) + 1, 1 << 20)):
+        bench.plant.write_freq(bench.cycle, word)
+        await bench.tick()
+        await bench.set_enable(True)
+        await bench.settle()
+        assert int(dut.integral_o.value) == m.wrap(integral, 32)
+        await bench.set_enable(False)
+        await bench.settle()
+    bench.check_counts()
+
+
+# =============================================================================
+# Runs, rejections and saturation
+# =============================================================================
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def eight_offsets_beyond(dut):
+    # A master 500 us away without a clear: seven offsets beyond the step
+    # threshold count, the eighth unlocks and steps
+    bench = await locked_bench(dut)
+    steps = bench.steps_applied
+    bench.master = type(bench.master)(offset=bench.master.offset - 500_000,
+                                      port=bench.master.port)
+    bench.master_time -= 500_000
+    for count in range(7):
+        await bench.run(1)
+        assert bench.model.state in (s.LOCKING, s.LOCKED)
+        assert bench.model.beyond_run == count + 1
+    assert bench.steps_applied == steps
+    start = len(bench.records)
+    await bench.run(1)
+    assert bench.model.state == s.UNLOCKED and bench.counts["unlock"] == 1
+    assert bench.steps_applied == steps + 1
+    records = await bench.run(LOCK_SAMPLES + 50)
+    figures = lock_figures(records, start, span=50, steps_before=steps)
+    assert figures.offset_ns <= OFFSET_LIMIT_NS
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def outliers_reload_filter(dut):
+    # A longer path without a clear: eight outliers in a row reload the filter
+    bench = await locked_bench(dut, path_ns=1_000)
+    bench.path = 5_000
+    await bench.run(12)
+    assert bench.counts["delay_outlier"] == 8
+    start = len(bench.records)
+    records = await bench.run(LOCK_SAMPLES + 50)
+    figures = lock_figures(records, start, span=50)
+    assert figures.offset_ns <= OFFSET_LIMIT_NS
+    assert abs(bench.model.filter / NS - 5_000) < 2
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def negative_delay_locked(dut):
+    # In LOCKED a negative delay sample is rejected, elsewhere it counts as zero
+    bench = await locked_bench(dut)
+    await bench.settle(70)
+    epoch = bench.plant.epoch(bench.cycle)
+    await bench.deliver(m.Sample(m.SAMPLE_DELAY, False, -3 * NS, None, None, epoch))
+    await bench.settle(70)
+    assert bench.counts["delay_negative"] == 1
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def frequency_clamp(dut):
+    # A clamp far below the oscillator's error keeps the word and the integral
+    # term saturated; the loop steps but never locks
+    for ppm in (100, -100):
+        bench = ServoBench(dut, config=default_config(freq_max=1 << 12), ppm=ppm,
+                           offset_ns=1_000_000)
+        bench.plant = type(bench.plant)(ppm=ppm, freq_max=1 << 12, tod=bench.plant.tod(0),
+                                        sys_time=123 << 40)
+        await bench.start()
+        await bench.run(24)
+        sign = -1 if ppm > 0 else 1
+        assert bench.model.integral == sign * (1 << 12)
+        assert bench.model.freq_word == sign * (1 << 12)
+        assert bench.model.state != s.LOCKED

@@ -27,7 +27,8 @@ SOURCES = [
 TESTS = ["lock_plus_100ppm", "lock_minus_100ppm", "late_delay_req_paths", "holdover_integral",
          "holdover_across_wrap", "parent_seconds_away", "master_jumps_seconds",
          "parent_longer_path", "software_set_during_step", "disable_during_update",
-         "random_rules"]
+         "random_rules", "stale_at_take", "enable_integral_saturates", "eight_offsets_beyond",
+         "outliers_reload_filter", "negative_delay_locked", "frequency_clamp"]
 
 
 def build_dir():
@@ -61,8 +62,7 @@ def test_ptp_servo(built, test):
         plusargs=sim_options.plusargs(f"ptp_servo_{test}"),
         seed=sim_options.seed(),
         extra_env={"PYTHONPATH": os.pathsep.join([str(TB_DIR), str(ROOT / "dv"),
-                                                  os.environ.get("PYTHONPATH", "")]),
-                   "SERVO_DEBUG": os.environ.get("SERVO_DEBUG", "")},
+                                                  os.environ.get("PYTHONPATH", "")])},
     )
     total, failed = get_results(Path(results))
     assert total > 0, "no test ran"
