@@ -141,6 +141,10 @@ module sps_ptp_match_sva
 
   // verilog_format: on
 
+  logic unused_fields;
+
+  assign unused_fields = ^{cfg_i.slave_port, rx_msg_i, tx_msg_i, sample_o};
+
 endmodule
 
 bind sps_ptp_match sps_ptp_match_sva u_match_sva (.*);

@@ -88,7 +88,7 @@ module sps_ptp_servo_sva
 
   logic unused_config;
 
-  assign unused_config = ^cfg_i;
+  assign unused_config = ^{cfg_i, step_o.sec, step_o.ns, step_o.frac, freq_o.word};
 
 endmodule
 
