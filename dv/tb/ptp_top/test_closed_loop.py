@@ -224,6 +224,9 @@ class ClosedLoop:
 
     async def sample(self, skip=False, during_sync=None):
         """One Sync interval; skip sends nothing. during_sync runs at the Sync's first beat."""
+        # Syncs whose time passed during register accesses are not sent
+        while self.next_arrival() < self.env.cycle + 64:
+            self.master_time += INTERVAL_CYCLES * CYCLE_NS
         send = self.master_time
         self.master_time += INTERVAL_CYCLES * CYCLE_NS
         self.sequence = (self.sequence + 1) & 0xFFFF
@@ -493,13 +496,18 @@ async def test_p3_parent_longer_path(dut):
 
 @cocotb.test()
 async def test_holdover_entry_and_exit(dut):
-    """Syncs stop for 24 intervals: HOLDOVER with f = i, exact increments, then relock."""
+    """Syncs stop for 24 intervals: HOLDOVER with f = i, exact increments, then relock.
+
+    The ToD error at the first Sync after the holdover must be the error before it plus
+    the drift of the frequency words in use against the true rate.
+    """
     timeout = 12   # 12,288 ns, about three Sync intervals of system time
     loop = await start_loop(dut, ppm=100, holdover_timeout=timeout)
     await loop.run_until_locked()
     await loop.run(8)
     before = await loop.status()
     assert before["state"] == s.LOCKED
+    last = loop.records[-1]
 
     # Snapshots in holdover
     for _ in range(6):
@@ -516,11 +524,29 @@ async def test_holdover_entry_and_exit(dut):
     assert elapsed % increment == 0, f"system time moved {elapsed}, not a multiple of {increment}"
     LOG.info(f"holdover: {elapsed // increment} cycles at increment {increment}")
 
-    # Model in holdover too, then back
+    # First Sync after the holdover: drift at f up to the timeout, then at i
     loop.servo.poll(loop.servo.last_sync_time + (timeout << 26), loop.epoch)
     record = await loop.sample()
     assert record.state in (s.LOCKING, s.LOCKED)
-    locked_at, held, worst = await lock_and_hold(loop, "after holdover", hold=64)
+    true_word = loop.plant.period * (1 << 32) - NOMINAL_INC
+    entry = last.cycle + Fraction(timeout << 10) / CYCLE_NS
+    drift = ((before["freq"] - true_word) * (entry - last.cycle)
+             + (before["integral"] - true_word) * (record.cycle - entry)) / (1 << 32)
+    LOG.info(f"holdover: error {float(last.error):.3f} ns before, {float(record.error):.3f} ns "
+             f"after, drift of the words {float(drift):.3f} ns")
+    assert abs(record.error - last.error - drift) <= 5
+
+    # Relock
+    start = len(loop.records)
+    for _ in range(LOCK_SAMPLES):
+        record = await loop.sample()
+        if record.state == s.LOCKED and abs(record.error) <= ERROR_LIMIT:
+            break
+    else:
+        raise AssertionError("not back within 10 ns in LOCKED after the holdover")
+    await loop.run(64)
+    held = loop.held(len(loop.records) - 65, 64)
+    worst = loop.report("after holdover", len(loop.records) - 65 - start, held)
     assert_hold(held, worst)
     loop.assert_model()
 
@@ -553,37 +579,111 @@ async def test_software_step_in_lock(dut):
 
 @cocotb.test()
 async def test_p4_software_set_with_sample_in_servo(dut):
-    """P4: the ToD is set while a sample that asks for a -0.6 s step is in the servo."""
+    """P4: the ToD is set while a sample that asks for a -0.6 s step crosses the core.
+
+    The SET is issued 0 to 62 cycles after the Sync's first beat. Depending on that time
+    the sample is dropped at the take, its step is dropped at the clock, or the step is
+    applied before the SET; in every case the ToD follows the SET.
+    """
     loop = await start_loop(dut, ppm=100, step_in_lock=True)
     await loop.run_until_locked()
-    await loop.run(4)
+    counters = (r.SERVO_STEPS, r.RESULT_STALE, r.STEP_OVERRIDDEN, r.SAMPLE_STALE)
+    outcomes = {}
 
-    # ToD 0.6 s ahead, and the SET operands ready for the next Sync
-    await loop.registers.clock_step(0, 600_000_000)
-    loop.software_step()
-    arrival = loop.next_arrival()
-    value = int(loop.master.time(loop.plant.true_time(arrival + 12)))
-    await loop.registers.clock_value(value // SECOND, value % SECOND)
-    counters = (r.SERVO_STEPS, r.RESULT_STALE, r.STEP_OVERRIDDEN)
-    before = {index: await core_counter(loop, index) for index in counters}
-    epoch = await loop.registers.get(r.EPOCH)
+    for delay in range(0, 64, 2):
+        await loop.run(1)
 
-    async def set_tod():
-        await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_SET))
+        # ToD 0.6 s ahead, and the SET operands ready for the next Sync
+        await loop.registers.clock_step(0, 600_000_000)
+        loop.software_step()
+        arrival = loop.next_arrival()
+        while arrival < loop.env.cycle + 160:
+            loop.master_time += INTERVAL_CYCLES * CYCLE_NS
+            arrival = loop.next_arrival()
+        value = int(loop.master.time(loop.plant.true_time(arrival + delay + 8)))
+        await loop.registers.clock_value(value // SECOND, value % SECOND)
+        before = {index: await core_counter(loop, index) for index in counters}
+        epoch = await loop.registers.get(r.EPOCH)
 
-    await loop.sample(during_sync=set_tod)
-    after = {index: await core_counter(loop, index) for index in counters}
-    applied = (loop.records[-1].state, (await loop.registers.get(r.EPOCH) - epoch) % 16)
-    error = loop.error(loop.env.cycle - 1)
-    LOG.info(f"P4: counters {before} to {after}, state and epochs {applied}, "
-                  f"|ToD - master| {float(abs(error)):.1f} ns")
+        async def set_tod():
+            if delay:
+                await loop.env.cycles(delay)
+            await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_SET))
 
-    # Whatever the order, the ToD follows the SET and not the servo step
-    assert abs(error) < 1_000, f"ToD {float(error)} ns from the master after the SET"
-    assert after[r.SERVO_STEPS] == before[r.SERVO_STEPS] + 1
-    dropped = (after[r.RESULT_STALE] - before[r.RESULT_STALE]
-               + after[r.STEP_OVERRIDDEN] - before[r.STEP_OVERRIDDEN])
-    assert (applied[1], dropped) in ((1, 1), (2, 0)), "servo step neither dropped nor applied first"
+        await loop.sample(during_sync=set_tod)
+        after = {index: await core_counter(loop, index) - before[index] for index in counters}
+        epochs = (await loop.registers.get(r.EPOCH) - epoch) % 16
+        error = loop.error(loop.env.cycle - 1)
+        assert abs(error) < 1_000, f"SET {delay} cycles after the Sync: ToD {float(error)} ns off"
+
+        # Which of the legal outcomes
+        if after[r.SAMPLE_STALE] == 1 and after[r.SERVO_STEPS] == 0 and epochs == 1:
+            outcome = "sample dropped at the take"
+        elif (after[r.SERVO_STEPS] == 1 and after[r.RESULT_STALE] + after[r.STEP_OVERRIDDEN] == 1
+              and epochs == 1):
+            outcome = "step dropped at the clock"
+        elif after[r.SERVO_STEPS] == 1 and epochs == 2:
+            outcome = "step applied before the SET"
+        else:
+            raise AssertionError(f"SET {delay} cycles after the Sync: counters {after}, "
+                                 f"{epochs} epochs")
+        outcomes.setdefault(outcome, []).append(delay)
+        loop.mismatches.clear()
+
+    LOG.info(f"P4 SET timing: {outcomes}")
+    assert "step dropped at the clock" in outcomes, "no SET met a servo step in flight"
+
+
+@cocotb.test()
+async def test_p4_disable_with_update_in_flight(dut):
+    """P4: the servo is disabled and FREQ written while a sample crosses the core.
+
+    The disable is issued 0 to 30 cycles after the Sync's first beat. The sample is then
+    discarded before its take, its frequency update is dropped at the clock, or the update
+    lands before the FREQ command; in every case the clock runs on the software word.
+    """
+    loop = await start_loop(dut, ppm=100)
+    await loop.run_until_locked()
+    word = -123_457
+    await loop.registers.set(r.FREQ, word & 0xFFFF_FFFF)
+    counters = (r.SERVO_SAMPLES, r.RESULT_STALE)
+    outcomes = {}
+
+    for delay in range(0, 32, 2):
+        await loop.registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
+        loop.servo.set_enable(True, word)
+        await loop.run(1)
+        before = {index: await core_counter(loop, index) for index in counters}
+
+        async def disable_and_write():
+            if delay:
+                await loop.env.cycles(delay)
+            await loop.registers.set(r.SERVO_CTRL, 0)
+            await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_FREQ))
+
+        await loop.sample(during_sync=disable_and_write)
+        loop.servo.set_enable(False)
+        first = await snapshot_sys(loop)
+        await loop.env.cycles(2_000)
+        second = await snapshot_sys(loop)
+        after = {index: await core_counter(loop, index) - before[index] for index in counters}
+        assert (await loop.status())["state"] == s.DISABLED
+        increment = NOMINAL_INC + word
+        assert (second - first) % increment == 0, \
+            f"disable {delay} cycles after the Sync: the clock does not run on the software word"
+
+        # Which of the legal outcomes (the delay sample is discarded while disabled)
+        if after[r.RESULT_STALE] == 1:
+            outcome = "update dropped at the clock"
+        elif after[r.SERVO_SAMPLES] == 0:
+            outcome = "sample discarded before the take"
+        else:
+            outcome = "update applied before the FREQ command"
+        outcomes.setdefault(outcome, []).append(delay)
+        loop.mismatches.clear()
+
+    LOG.info(f"P4 disable timing: {outcomes}")
+    assert "update dropped at the clock" in outcomes, "no disable met a servo update in flight"
 
 
 # =============================================================================
