@@ -193,7 +193,7 @@ def test_p1_late_delay_req(ppm, path_ns, two_step):
     figures = lock_figures(records, span=200)
     print(f"ppm {ppm} path {path_ns}: {figures}")
 
-    # The first delay sample after the first step is negative at +100 ppm and clamped to zero
+    # Negative delay samples of the transient are clamped, never rejected
     assert loop.servo.counters["delay_negative"] == 0
     assert loop.plant.counters["servo_step_applied"] <= 2
     assert figures["locked"] < LOCK_SAMPLES
