@@ -52,8 +52,6 @@ module sps_ptp_parse
   localparam int unsigned LEN_W        = BEATS_W + $clog2(BEAT_BYTES) + 1;
   localparam int unsigned CMP_W        = LEN_W + 1;
   localparam int unsigned SUM_W        = 20;
-  localparam int unsigned HALF_SUM_W   = SUM_W - 1;
-  localparam int unsigned HALVES       = 2;
 
   localparam int unsigned L2_BYTES     = 14;
   localparam int unsigned L2_TAGGED    = 18;
@@ -61,6 +59,8 @@ module sps_ptp_parse
   localparam int unsigned UDP_BYTES    = 8;
   localparam int unsigned PTP_BYTES    = 54;
   localparam int unsigned IP_WORDS     = IP_BYTES / 2;
+  localparam int unsigned SAVES        = 2;
+  localparam int unsigned SUM_SLOTS    = 3 * IP_WORDS - 2 * SAVES;
 
   localparam logic [7:0]  PROTO_UDP    = 8'd17;
   localparam logic [3:0]  IP_VERSION   = 4'd4;
@@ -196,16 +196,16 @@ module sps_ptp_parse
 
   // Each capture register holds the ended frame for the cycle after its last
   // beat only, because a first beat in that cycle overwrites it.
-  logic    [           7:0] window    [WINDOW_BYTES];
-  logic                     vlan;
-  logic    [          15:0] ethertype;
-  logic                     is_ipv4;
-  logic    [           7:0] ip        [    IP_BYTES];
-  logic    [           7:0] udp       [   UDP_BYTES];
-  logic    [           7:0] ptp       [   PTP_BYTES];
-  logic    [HALF_SUM_W-1:0] sum_plain [      HALVES];
-  logic    [HALF_SUM_W-1:0] sum_tagged[      HALVES];
-  header_t                  header;
+  logic    [      7:0] window    [WINDOW_BYTES];
+  logic                vlan;
+  logic    [     15:0] ethertype;
+  logic                is_ipv4;
+  logic    [      7:0] ip        [    IP_BYTES];
+  logic    [      7:0] udp       [   UDP_BYTES];
+  logic    [      7:0] ptp       [   PTP_BYTES];
+  logic    [SUM_W-1:0] sum_plain [       SAVES];
+  logic    [SUM_W-1:0] sum_tagged[       SAVES];
+  header_t             header;
 
   always_comb begin
     for (int index = 0; index < WINDOW_BYTES; index++) begin
@@ -242,17 +242,31 @@ module sps_ptp_parse
     end
   end
 
-  // Header sums at both positions, so the tag test is not in series, each
-  // in two halves that the next stage adds
-  always_comb begin
-    for (int half = 0; half < HALVES; half++) begin
-      sum_plain[half]  = '0;
-      sum_tagged[half] = '0;
-      for (int word = half * IP_WORDS / 2; word < (half + 1) * IP_WORDS / 2; word++) begin
-        sum_plain[half] += HALF_SUM_W'({window[L2_BYTES+2*word], window[L2_BYTES+2*word+1]});
-        sum_tagged[half] += HALF_SUM_W'({window[L2_TAGGED+2*word], window[L2_TAGGED+2*word+1]});
-      end
+  // Header sums at both positions, so the tag test is not in series. They
+  // are kept in carry-save form, and the next stage adds the two words.
+  function automatic logic [SAVES-1:0][SUM_W-1:0] carry_save(input logic [7:0] bytes[IP_BYTES]);
+    logic [SUM_W-1:0] slot[SUM_SLOTS];
+    for (int word = 0; word < IP_WORDS; word++) begin
+      slot[word] = SUM_W'({bytes[2*word], bytes[2*word+1]});
     end
+    for (int step = 0; step < IP_WORDS - SAVES; step++) begin
+      slot[IP_WORDS+2*step] = slot[3*step] ^ slot[3*step+1] ^ slot[3*step+2];
+      slot[IP_WORDS+2*step+1] = ((slot[3*step] & slot[3*step+1]) | (slot[3*step] & slot[3*step+2])
+                                | (slot[3*step+1] & slot[3*step+2])) << 1;
+    end
+    return {slot[SUM_SLOTS-1], slot[SUM_SLOTS-2]};
+  endfunction
+
+  logic [7:0] ip_plain [IP_BYTES];
+  logic [7:0] ip_tagged[IP_BYTES];
+
+  always_comb begin
+    for (int index = 0; index < IP_BYTES; index++) begin
+      ip_plain[index]  = window[L2_BYTES+index];
+      ip_tagged[index] = window[L2_TAGGED+index];
+    end
+    {sum_plain[1], sum_plain[0]}   = carry_save(ip_plain);
+    {sum_tagged[1], sum_tagged[0]} = carry_save(ip_tagged);
   end
 
   // verilog_format: off
@@ -273,22 +287,22 @@ module sps_ptp_parse
   end
   // verilog_format: on
 
-  logic                     e_valid_q;
-  logic                     e_vlan_q;
-  logic                     e_ipv4_q;
-  logic                     e_ethernet_q;
-  logic    [           7:0] e_version_ihl_q;
-  logic    [          15:0] e_total_length_q;
-  logic    [          13:0] e_fragment_q;
-  logic    [           7:0] e_protocol_q;
-  logic    [          15:0] e_udp_port_q;
-  logic    [          15:0] e_udp_length_q;
-  logic    [HALF_SUM_W-1:0] e_sum_q          [HALVES];
-  logic    [     LEN_W-1:0] e_frame_length_q;
-  logic                     e_user_q;
-  logic                     e_skip_q;
-  start_t                   e_start_q;
-  header_t                  e_header_q;
+  logic                e_valid_q;
+  logic                e_vlan_q;
+  logic                e_ipv4_q;
+  logic                e_ethernet_q;
+  logic    [      7:0] e_version_ihl_q;
+  logic    [     15:0] e_total_length_q;
+  logic    [     13:0] e_fragment_q;
+  logic    [      7:0] e_protocol_q;
+  logic    [     15:0] e_udp_port_q;
+  logic    [     15:0] e_udp_length_q;
+  logic    [SUM_W-1:0] e_sum_q          [SAVES];
+  logic    [LEN_W-1:0] e_frame_length_q;
+  logic                e_user_q;
+  logic                e_skip_q;
+  start_t              e_start_q;
+  header_t             e_header_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,7 +362,7 @@ module sps_ptp_parse
   // The ones-complement sum is good when it folds to 0xFFFF. The sum of ten
   // words is below 2^20, so that is its low word plus its top four bits
   // equal to 0xFFFF, which needs no adder.
-  assign sum = SUM_W'(e_sum_q[0]) + SUM_W'(e_sum_q[1]);
+  assign sum = e_sum_q[0] + e_sum_q[1];
   assign sum_good = (sum[15:4] == 12'hFFF) && (sum[3:0] == ~sum[SUM_W-1:16]);
 
   assign header_bad = (e_version_ihl_q[3:0] != IP_IHL) || e_fragment_q[13]

@@ -50,18 +50,19 @@ module sps_ptp_tx_port
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned L2_BYTES    = 14;
-  localparam int unsigned VLAN_BYTES  = 4;
-  localparam int unsigned IP_BYTES    = 20;
-  localparam int unsigned UDP_BYTES   = 8;
-  localparam int unsigned PTP_OFFSET  = L2_BYTES + IP_BYTES + UDP_BYTES;
-  localparam int unsigned CSUM_OFFSET = L2_BYTES + IP_BYTES + 6;
-  localparam int unsigned CSUM_BYTES  = 2;
-  localparam int unsigned STAMP_BYTES = 10;
-  localparam int unsigned SEC_BYTES   = SEC_W / 8;
+  localparam int unsigned L2_BYTES     = 14;
+  localparam int unsigned VLAN_BYTES   = 4;
+  localparam int unsigned IP_BYTES     = 20;
+  localparam int unsigned UDP_BYTES    = 8;
+  localparam int unsigned PTP_OFFSET   = L2_BYTES + IP_BYTES + UDP_BYTES;
+  localparam int unsigned HEADER_BYTES = 34;
+  localparam int unsigned CSUM_OFFSET  = L2_BYTES + IP_BYTES + 6;
+  localparam int unsigned CSUM_BYTES   = 2;
+  localparam int unsigned STAMP_BYTES  = 10;
+  localparam int unsigned SEC_BYTES    = SEC_W / 8;
 
   // originTimestamp at bytes 76 to 85 of the frame, in the second beat
-  localparam int unsigned ORIGIN_OFFSET = PTP_OFFSET + 34 - BEAT_BYTES;
+  localparam int unsigned ORIGIN_OFFSET = PTP_OFFSET + HEADER_BYTES - BEAT_BYTES;
 
   localparam logic [7:0] IP_VERSION_IHL = 8'h45;
   localparam logic [7:0] PROTO_UDP      = 8'd17;
