@@ -65,6 +65,9 @@ removal included. Every unit was laid out with the final configuration and
 the release of ``rst_ni`` timed. The units are listed below with their slack
 in ps, measured by ``make pnr`` (layout and timing) and ``make signoff``
 (``equiv-unit/<unit>``). Every routed netlist listed is equal to its RTL.
+The regulator and the playout were split into parts after release 1.0
+(Section 2.2). The units whose RTL changed were laid out and proved equal
+again, and the others keep the figures of release 1.0.
 
 =================== ========= ======== ======== ============== ============== ================
 Unit                Parameter Cells    Area um2 WC setup/hold  BC setup/hold  Recovery/removal
@@ -87,9 +90,12 @@ sps_play_pick                 5,715    586      288.3 / 68.6   559.3 / 35.8   11
 sps_play_timer                79,422   14,710   161.8 / 43.8   829.5 / 8.1    457.5 / 70.5
 sps_play_flush                2,405    292      858.1 / 40.7   1149.2 / 27.3  1186.1 / 53.0
 sps_play_issue                537      42       211.8 / 15.0   517.0 / 14.4   1394.0 / 14.4
+sps_play_search               1,862    235      172.4 / 10.5   505.6 / 7.7    1260.6 / 57.3
+sps_play_output               9,831    1,281    707.6 / 13.1   1083.0 / 10.1  1123.3 / 54.0
 sps_shaper_release            13,753   3,857    329.9 / 8.8    1087.5 / 8.5   1052.5 / 53.2
 sps_pqueue          LEAVES 64 45,098   6,476    317.8 / 9.6    930.4 / 8.3    817.5 / 36.4
-sps_regulator       FLOWS 64  85,289   15,315   152.5 / 20.8   801.7 / 8.3    505.9 / 58.2
+sps_regulator       FLOWS 64  84,417   15,257   181.3 / 14.5   828.5 / 8.3    565.9 / 47.0
+sps_regulator_pipe            43,420   18,707   143.0 / 15.5   799.0 / 8.5    479.2 / 47.5
 sps_scheduler       FLOWS 64  61,572   11,939   230.3 / 15.8   539.3 / 8.6    644.2 / 26.7
 =================== ========= ======== ======== ============== ============== ================
 
@@ -103,7 +109,10 @@ are laid out at 64 flows (``FLOWS``), the smallest size their queue takes.
 They stay above 40,000 cells there, because the queue (sps_pqueue, which
 takes 64 leaves at least) is about 40,000 cells alone. At the full size of
 512 flows both units were proved equal to their RTL before the parameter
-was added, by the equivalence checker on their synthesized netlists.
+was added, by the equivalence checker on their synthesized netlists. The
+regulator's flow pipeline (sps_regulator_pipe), which holds the flow
+memories and the GCRA state but no queue, is laid out at the design's 512
+flows.
 
 2.1 Merge
 ---------
@@ -131,12 +140,44 @@ Macro columns, reset release timed              0          0     7.6 (BC hold)
 Macro columns, reset release timed, final RTL   0          0     7.9 (BC hold)
 =============================================== ========== ===== ==============
 
+2.2 Regulator and playout parts
+-------------------------------
+
+The regulator was split into its event issue (sps_regulator_issue), its flow
+pipeline with the flow memories and the GCRA state (sps_regulator_pipe) and
+its timers (sps_regulator_timer), and the playout into its stages 4 to 6
+(sps_play_search) and its release, FREE and counter output
+(sps_play_output). sps_regulator keeps the decision, the entry and the
+discard queue, and is laid out whole at 64 flows as before. Its issue and
+timer are not laid out alone, and the playout's own logic is still not laid
+out.
+
+Synthesized at 64 flows, the regulator's timer takes 40,404 cells (its
+queue), its pipeline 13,772 and its event issue 9,590. sps_regulator_pipe
+synthesizes to 17,949 cells at 512 flows with a worst slack of +54.4 ps (from
+``now_i``), so the paths from ``buffer_flow_i``, which missed 480 MHz by
+12 ps in the regulator synthesized alone at 512 flows, now meet it. Its
+52 macros set the size of its core, and 16,133 of its 43,420 cells after
+layout are tap cells.
+
+sps_play_search first held the slot metadata memory of 16,384 entries, 128
+register files of 128 x 64 bits, and its global routing failed: 8% of the
+die asked for more than the detailed router can fill, up to 233% near the
+macro columns, and 4,869 nets had to cross an edge with 4,707 tracks. The
+memory stays in the playout's own logic, where it was before the split, and
+sps_play_search, logic only, routed clean at the first run.
+
+The whole design synthesized after the split (``make synth``) has a worst
+slack of +30.1 ps, 533,480 cells, 113,666 registers, 640 macros and
+263,625 um2, and the gate-level test (``make gate``) passes on its netlist.
+
 3 Open items
 ============
 
 The regulator and scheduler are laid out only at 64 flows, above the 40,000
 cells at which a unit is laid out alone, and they have no testbench of
-their own at that size. The router gave 0 and 3,421 violations on two runs of
+their own at that size. Of the regulator, only the flow pipeline is laid out
+at 512 flows. The router gave 0 and 3,421 violations on two runs of
 one netlist and placement, so a result can differ between runs. A change to
 the RTL of a unit needs its layout and equivalence check to be run again,
 because the figures above hold for the RTL that they were measured on.
