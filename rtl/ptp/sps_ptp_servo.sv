@@ -54,6 +54,9 @@ module sps_ptp_servo
   localparam int unsigned RUN_W = 3;
   localparam int unsigned LOCK_RUN_W = 8;
   localparam int unsigned THRESHOLDS = 4;
+  localparam int unsigned THRESHOLD_W = 32;
+  localparam int unsigned GAIN_W = 16;
+  localparam int unsigned SHIFT_W = 6;
   localparam int unsigned HOLD_SHIFT = 26;
   localparam int unsigned ELAPSED_W = SYS_OUT_W - HOLD_SHIFT;
 
@@ -90,9 +93,9 @@ module sps_ptp_servo
   // Gains and clamp are taken from registered copies, so that the multiplies
   // and the saturation start at a flop and not at the register bank
   logic [FREQ_MAX_W-1:0] limit_q;
-  logic [          15:0] kp_q;
-  logic [          15:0] ki_q;
-  logic [           5:0] gain_shift_q;
+  logic [    GAIN_W-1:0] kp_q;
+  logic [    GAIN_W-1:0] ki_q;
+  logic [   SHIFT_W-1:0] gain_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,7 +269,7 @@ module sps_ptp_servo
       negative_q     <= wait_negative;
       minuend_q      <= (!wait_sync && wait_negative) ? '0 : wait_q.value;
       if (wait_sync && !loaded_q) begin
-        subtrahend_q <= {16'b0, cfg_i.initial_delay, 16'b0};
+        subtrahend_q <= CF_W'({cfg_i.initial_delay, {TS_FRAC_W{1'b0}}});
       end else begin
         subtrahend_q <= filter_q;
       end
@@ -303,7 +306,7 @@ module sps_ptp_servo
   // Stages 2 and 3: thresholds, x beyond t is (t - x < 0) or (x + t < 0)
   // ===========================================================================
 
-  logic [THRESHOLDS-1:0][31:0] threshold;
+  logic [THRESHOLDS-1:0][THRESHOLD_W-1:0] threshold;
 
   assign threshold[THR_STEP]    = cfg_i.step_threshold;
   assign threshold[THR_LOCK]    = cfg_i.lock_threshold;
