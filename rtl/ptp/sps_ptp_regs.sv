@@ -364,7 +364,7 @@ module sps_ptp_regs
           endcase
         end
       end
-      NAME_FREQ_MAX:    refuse = (wr_value > 32'(FREQ_MAX_LIMIT));
+      NAME_FREQ_MAX:    refuse = (wr_value[FREQ_MAX_W-1:0] > FREQ_MAX_LIMIT);
       NAME_PEROUT_CTRL: refuse = perout_arm && (perout_disarm || !perout_valid);
       NAME_SLAVE_PORT:  refuse = (32'(wr_value[PORT_W-1:0]) >= PORTS);
       default:          refuse = 1'b0;

@@ -736,11 +736,13 @@ async def test_clock_commands(dut):
     assert issued["freq"] == 0x100
 
     # FREQ_MAX up to 2^24; a larger value is refused and changes nothing
+    # Bits above the field are ignored, as in every register
     for value, expect in ((1 << 24, OKAY), ((1 << 24) + 1, SLVERR), (0x1FF_FFFF, SLVERR),
-                          (5, OKAY), (ALL, SLVERR)):
+                          (5, OKAY), (ALL, SLVERR), (0xA500_0000, OKAY)):
         before = await bench.read(R["FREQ_MAX"])
         await bench.write(R["FREQ_MAX"], value, expect=expect)
-        assert await bench.read(R["FREQ_MAX"]) == (value if expect == OKAY else before)
+        after = value & RW[R["FREQ_MAX"]][1] if expect == OKAY else before
+        assert await bench.read(R["FREQ_MAX"]) == after
 
     # Epoch
     dut.epoch_i.value = 9
