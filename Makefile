@@ -17,8 +17,8 @@ include tools/sim2_units.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang lint-ptp elab elab-engine elab-ptp synth-ptp test test-long coverage mutants synth formal \
-        model clean
+.PHONY: all lint lint-verilator lint-slang lint-ptp elab elab-engine elab-ptp synth-ptp test test-long test-rate-long coverage mutants \
+        synth formal model clean
 
 all: lint elab test
 
@@ -110,6 +110,16 @@ test-top/%:
 # The same suites with the longer variants of the tests that have them
 test-long:
 	$(MAKE) --no-print-directory test SPS_LONG=1 COVERAGE=0
+
+# The long-run rate of one backlogged flow over 200 ms of simulated time,
+# which resolves 0.01 ppm at 100 Gb/s against the fixed band, outside CI.
+# It takes about 1.5 hours.
+RATE_BPS     ?= 100000000000
+RATE_SPAN_NS ?= 200000000
+
+test-rate-long:
+	env -u COVERAGE SPS_RATE_LONG=1 SPS_RATE_BPS=$(RATE_BPS) SPS_RATE_SPAN_NS=$(RATE_SPAN_NS) \
+	  $(PYTHON) -m pytest -q dv/tb/shaper/test_shaper_runner.py -k rate_long
 
 # -----------------------------------------------------------------------------
 # Coverage of the test runs

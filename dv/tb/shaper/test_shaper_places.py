@@ -31,6 +31,7 @@ SOURCES = [
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",
     "formal/sps_ram_fifo_sva.sv",
+    "formal/sps_regulator_pipe_sva.sv",
 ]
 
 

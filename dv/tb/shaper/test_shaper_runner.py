@@ -41,6 +41,7 @@ SHAPER_SOURCES = [
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",
     "formal/sps_ram_fifo_sva.sv",
+    "formal/sps_regulator_pipe_sva.sv",
 ]
 
 BUILD_ARGS = sim_options.build_args("-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O2")
@@ -51,7 +52,8 @@ def _check(results):
     assert "<failure" not in text and "<error" not in text, f"failures in {results}"
 
 
-def _run(top, sources, module, build_dir, parameters=None, env=None, test_filter=None):
+def _run(top, sources, module, build_dir, parameters=None, env=None, test_filter=None,
+         build_args=None):
     sys.path.insert(0, str(TB_DIR))
     runner = get_runner("verilator")
     runner.build(
@@ -59,7 +61,7 @@ def _run(top, sources, module, build_dir, parameters=None, env=None, test_filter
         includes=[ROOT / "rtl" / "common"],
         hdl_toplevel=top,
         build_dir=build_dir,
-        build_args=BUILD_ARGS,
+        build_args=build_args or BUILD_ARGS,
         parameters=parameters or {},
         timescale=("1ns", "1ps"),
     )
@@ -110,6 +112,21 @@ def test_shaper_cycle(case):
         test_filter = f"\\.{case}$"
     _run("sps_shaper", SHAPER_SOURCES, "tb_shaper_cycle", BUILD_DIR / "shaper",
          test_filter=test_filter)
+
+
+# The long-run rate over 200 ms runs outside CI (make test-rate-long), on a
+# harness that needs no Python in each cycle. Its build leaves out the
+# assertions, which the other shaper runs check, and is compiled for speed.
+RATE_LONG = os.environ.get("SPS_RATE_LONG", "") not in ("", "0")
+RATE_SOURCES = [source for source in SHAPER_SOURCES if not source.startswith("formal/")]
+RATE_BUILD_ARGS = ["--x-initial", "unique", "--x-assign", "unique", "-Wno-fatal",
+                   "-Wno-UNUSEDPARAM", "-Wno-SYNCASYNCNET", "-O3", "-CFLAGS", "-O2"]
+
+
+@pytest.mark.skipif(not RATE_LONG, reason="long run, set SPS_RATE_LONG=1 or make test-rate-long")
+def test_shaper_rate_long():
+    _run("sps_shaper_rate_tb", RATE_SOURCES + ["dv/tb/shaper/sps_shaper_rate_tb.sv"],
+         "tb_shaper_rate", BUILD_DIR / "rate", build_args=RATE_BUILD_ARGS)
 
 
 if __name__ == "__main__":
