@@ -302,9 +302,10 @@ class ServoBench:
                 self.last_take = self.clocks
                 for result in results or []:
                     if isinstance(result, s.Step):
-                        self.expected.append(Expected(self.clocks + STEP_AFTER_TAKE, "step", result))
+                        due, kind = self.clocks + STEP_AFTER_TAKE, "step"
                     else:
-                        self.expected.append(Expected(self.clocks + FREQ_AFTER_TAKE, "freq", result))
+                        due, kind = self.clocks + FREQ_AFTER_TAKE, "freq"
+                    self.expected.append(Expected(due, kind, result))
 
         # Arrival
         if sample is not None and self.enable:

@@ -7,8 +7,8 @@ import random
 import cocotb
 
 import sim_options
-from servo_env import (NS, OTHER_PARENT, SECOND, STEP_AFTER_TAKE, ServoBench, default_config,
-                       lock_figures, m, s)
+from servo_env import (NS, OTHER_PARENT, SECOND, ServoBench, default_config, lock_figures, m,
+                       s)
 from sps_ptp_model.plant import Tod
 
 # Every test fails after WATCHDOG_CYCLES clocks, so that a wait for the design
