@@ -6,7 +6,7 @@ from collections import defaultdict
 from dataclasses import dataclass, field
 
 from . import regs as r
-from .clock import Clock, PeriodicConfig, Tod
+from .clock import Clock, PeriodicConfig
 from .match import Matcher, MatchConfig, PtpMessage
 from .match import Stamp as MatchStamp
 from .match import port_identity
@@ -365,7 +365,3 @@ class PtpCore:
     def pop(self):
         """A read of RECORD_WORD0: the head moves into the latch."""
         return self.records.pop()
-
-
-def tod_of(sec, ns, frac=0):
-    return Tod(sec, ns, frac)

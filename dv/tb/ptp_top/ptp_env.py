@@ -345,13 +345,13 @@ class PtpEnv:
 
     async def inject(self, frames):
         """Start frames at exact cycles: frames are (cycle, kind, port, data, error)
-        with kind "rx" or "tx". Each source must be idle at that cycle."""
+        with kind "rx" or "tx". A source must have sent its earlier frames by then."""
         items = sorted(frames, key=lambda item: item[0])
         for cycle, kind, port, data, error in items:
             # A frame queued in cycle c - 1 is driven from the edge that starts c
             await self.wait_cycle(cycle - 1)
             source = (self.rx_source if kind == "rx" else self.tx_source)[port]
-            if not source.idle():
+            if not source.empty():
                 raise AssertionError(f"cycle {cycle}: {kind} source {port} busy for an injected frame")
             source.send_nowait(AxiStreamFrame(data, tuser=int(error)))
 
@@ -401,10 +401,16 @@ class PtpEnv:
         """Frames transferred at a transmit output, with their first and last cycles."""
         frames = []
         current = None
+        previous = 0
+        resets = self.trace.reset
         for cycle in sorted(self.trace.tx_out):
             beat = self.trace.tx_out[cycle].get(port)
             if beat is None or not self.trace.bit(cycle, STREAM_TX_OUT_READY + port):
                 continue
+            # A frame cut by a reset is not joined to the beats after it
+            if current is not None and any(resets[previous:cycle]):
+                current = None
+            previous = cycle
             if current is None:
                 current = OutFrame(port, b"", cycle, cycle, 0)
             current.data += beat_bytes(beat)

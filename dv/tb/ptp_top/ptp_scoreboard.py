@@ -9,7 +9,7 @@ import ptp_env as tb  # noqa: F401  (puts the model on the path)
 from sps_ptp_model import regs as r
 from sps_ptp_model.core import PtpCore
 from sps_ptp_model.ports import Beat
-from sps_ptp_model.records import record_from_words, record_words, source_number
+from sps_ptp_model.records import record_words, source_number
 
 # Register reads are compared with the model's value in any cycle from the
 # read address to this many cycles after the read data, because the datasheet
@@ -25,9 +25,6 @@ IRQ_GUARD = 24
 RECORD_LATENCY = 64
 
 ERRORS_PER_KIND = 8
-
-DROP_COUNTERS = ("RX_RECORD_DROP", "TX_RECORD_DROP", "EXT_RECORD_DROP")
-
 
 def in_reset(trace, cycle):
     """rst_ni was high in the three cycles before and in this one (release at the third edge)."""
@@ -373,13 +370,6 @@ class Scoreboard:
                 return number, core.offered_cycle[number][position]
         return None
 
-    def check_record_words(self, segment, words, cycle):
-        """Words 1 to 7 of a full readout against the matched record."""
-        expected = record_words(segment.latch)
-        if words != expected:
-            self.error("record words", f"cycle {cycle}: {[hex(word) for word in words]}, expected "
-                       f"{[hex(word) for word in expected]}")
-
     def _check_records_final(self, segment):
         """Every record is read or counted as dropped, source by source."""
         core = segment.core
@@ -426,7 +416,3 @@ class Scoreboard:
 
 CLOCK_STATE = (r.EPOCH, r.SNAP_SEC_HI, r.SNAP_SEC_LO, r.SNAP_NS, r.SNAP_FRAC, r.SNAP_SYS_HI,
                r.SNAP_SYS_MID, r.SNAP_SYS_FRAC, r.FREQ, r.PEROUT_CTRL)
-
-
-def decode_record(words):
-    return record_from_words(words)

@@ -19,7 +19,8 @@ TOPLEVEL = "tb_ptp_top"
 
 # Longest first, so that parallel sessions finish together
 MODULES = ["test_closed_loop", "test_ptp_top_streams", "test_ptp_top_random", "test_ptp_top_one_step",
-           "test_ptp_top_records", "test_ptp_top_clock", "test_ptp_top_reset", "test_ptp_top_registers"]
+           "test_ptp_top_records", "test_ptp_top_clock", "test_ptp_top_matcher", "test_ptp_top_reset",
+           "test_ptp_top_registers"]
 
 
 # =============================================================================
@@ -137,5 +138,8 @@ if __name__ == "__main__":
 
     if sys.argv[1:] == ["--modules"]:
         print(" ".join(MODULES))
+    elif sys.argv[1:] == ["--cases"]:
+        # One session per testcase spreads the longer modules over the cores
+        print(" ".join(f"{module}-{name}" for module, name in cases(MODULES)))
     else:
         build_top()

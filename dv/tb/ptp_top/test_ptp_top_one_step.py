@@ -9,7 +9,6 @@ import cocotb
 
 from ptp_env import FULL_CTRL, PORTS, bring_up, finish, run_seed, stall_pattern
 from ptp_traffic import Mix, decode, write_capture
-from sps_ptp_model import frames as f
 from sps_ptp_model import parser as p
 from sps_ptp_model import ports as pc
 from sps_ptp_model import regs as r

@@ -6,7 +6,6 @@ import cocotb
 
 from ptp_env import FULL_CTRL, PORTS, bring_up, finish, run_seed
 from ptp_traffic import Mix
-from sps_ptp_model import frames as f
 from sps_ptp_model import parser as p
 from sps_ptp_model import ports as pc
 from sps_ptp_model import regs as r
@@ -27,7 +26,7 @@ async def reset_mid_frame_every_port(dut):
     long_frames = {}
     for port in range(PORTS):
         long_frames[port] = mix.ptp(msg_type=p.PDELAY_REQ, transport=p.UDP_IPV4, pad_to=600)
-        await env.send_rx(port, long_frames[port])
+        await env.send_rx(port, long_frames[port] + bytes(900))
         await env.send_tx(port, long_frames[port])
         await env.send_tx(port, mix.ptp(msg_type=p.DELAY_REQ, pad_to=300))
     await env.cycles(4 + env.random.randrange(3))
