@@ -107,6 +107,17 @@ test/tb/top:
 test-top/%:
 	env -u COVERAGE SPS_TOP_PREBUILT=1 $(PYTHON) -m pytest -q dv/tb/top -k "$*"
 
+# The PTP core's top level likewise, one session per testcase, so its long
+# closed-loop cases spread over the cores
+PTP_TOP_CASES = $(shell PYTHONPATH=dv $(PYTHON) dv/tb/ptp_top/test_ptp_top.py --cases)
+
+test/tb/ptp_top:
+	env -u COVERAGE PYTHONPATH=dv $(PYTHON) dv/tb/ptp_top/test_ptp_top.py
+	$(MAKE) --no-print-directory -k -O $(addprefix test-ptp-top/,$(PTP_TOP_CASES))
+
+test-ptp-top/%:
+	env -u COVERAGE SPS_TOP_PREBUILT=1 $(PYTHON) -m pytest -q dv/tb/ptp_top/test_ptp_top.py -k "$*"
+
 # The same suites with the longer variants of the tests that have them
 test-long:
 	$(MAKE) --no-print-directory test SPS_LONG=1 COVERAGE=0
@@ -153,12 +164,19 @@ synth-ptp:
 
 # Layout of each unit, then sign-off: equivalence of every routed netlist
 # and the gate-level register test, outside CI
-.PHONY: pnr signoff
+.PHONY: pnr signoff pnr-ptp signoff-ptp
 pnr:
 	$(PNR_RECIPE)
 
 signoff:
 	$(SIGNOFF_RECIPE)
+
+# The same for the units of the PTP core
+pnr-ptp:
+	$(PTP_PNR_RECIPE)
+
+signoff-ptp:
+	$(PTP_SIGNOFF_RECIPE)
 
 # -----------------------------------------------------------------------------
 # Formal proofs
