@@ -90,8 +90,12 @@ module sps_ptp_top
     .rst_no (rst_n)
   );
 
+  // The synchronizers reset high, so a line held high across reset makes
+  // no edge before it has been seen low
   for (genvar ext = 0; ext < EXT_INPUTS; ext++) begin : g_ext_sync
-    sps_sync u_sync (
+    sps_sync #(
+      .RESET_VALUE (1'b1)
+    ) u_sync (
       .clk_i  (clk_i),
       .rst_ni (rst_n),
       .d_i    (ext_event_i[ext]),
