@@ -14,8 +14,8 @@ by advancing B only on egress FREEs, and findings U1 to U5 come from the
 review of that change. U2 was later fixed by restarting an empty flow at a
 resync, and findings V1 to V8 come from the review of that change. Finding
 W1 was measured by the performance test, and findings X1 to X4 come from
-the review of its fix. The fixes are specified in the interface
-specification.
+the review of its fix. Finding Y1 comes from the code review of release 1.0.
+The fixes are specified in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -389,3 +389,19 @@ specification.
      - Low
      - Pointers of 9 bits.
      - Lookup testbench
+   * - Y1
+     - Packets of flows 9, 4, 7 and 1, released in that order with one
+       release time 40 ns ahead, entered the scheduler as 9, 1, 4, 7, and
+       300 ns ahead as 1, 4, 7, 9: the near register goes before the timer
+       queue, which takes the lowest flow among equal eligible times. The
+       datasheet did not state the entry order of packets released at the
+       same time, and with equal due dates that order decides which leaves
+       first. The top-level order check assumed flow order.
+     - Low
+     - Section 12.3 states the rule: packets enter in the order of the
+       regulator's tests, so packets eligible at their RELEASE test enter in
+       RELEASE order, and the order of waiting packets, like the order of the
+       playout's releases of packets due together, is free.
+     - Shaper cycle testbench: same_release_time, equal_due_dates. Top level:
+       equal due dates of packets released together are counted, not
+       compared (test_scheduling, test_full_scale)

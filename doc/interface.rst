@@ -1011,7 +1011,21 @@ ADT > due is overdue, counted in FC_OVERDUE and sets IRQ_STATUS bit OVERDUE.
 The scheduler holds at most one packet per flow. An extraction removes the
 packet that comes first in the order {class, due, entry order}. Class I comes
 before class II, then the earlier due date, then the earlier entry. Packets
-enter one at a time, so entry order is total. An extraction may start only
+enter one at a time, so entry order is total.
+
+Entry order is the order of the regulator's tests that find the packets
+eligible (Section 12.5). A packet that is eligible when its RELEASE is tested
+enters in that test, so such packets enter in the order in which their
+RELEASEs were accepted, whatever their flow numbers. A packet
+that waits for its eligible time enters from the near register or the
+regulator timer, and the order in which waiting packets of different flows
+enter is free: it need not be the order of their eligible times, of their
+RELEASEs or of their flow numbers. The playout releases the packets of
+different flows that fall due at the same time one at a time, in an order
+that is free as well. Packets of different flows released at the same time
+with equal due dates therefore leave in an order that is not specified.
+
+An extraction may start only
 when now ≥ next_start and the egress is ready, and at most one starts in any
 EXTRACT_CYCLES = 4 cycles. Its ADT is ``now`` at extraction, and no packet is
 extracted while now < ET + λ. The port pacer then advances, keeping the
@@ -1352,7 +1366,7 @@ properties below:
   port conforms to within the step of ``now`` while no late launch occurs.
 - Among the packets in the scheduler, class I leaves before class II, within
   a class the earliest due date leaves first, and equal due dates leave in
-  entry order.
+  entry order (Section 12.3).
 - No slot is read before its write has completed, and no flow writes or reads
   a slot outside its ring.
 

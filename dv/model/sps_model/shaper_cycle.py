@@ -53,6 +53,7 @@ class Release:
     slot: int
     length: int
     release_time: int
+    accepted: int = None
 
 
 @dataclass
@@ -146,7 +147,11 @@ class _Flow:
 
 
 def earliest_timer(cycle, now, candidates):
-    """Enter the waiting flow with the earliest eligible time at once."""
+    """Enter the waiting flow with the earliest eligible time at once.
+
+    The datasheet leaves the order in which waiting packets of different flows
+    enter free (Section 12.3), so any eligible candidate is a valid choice.
+    """
     return min(candidates, key=lambda wait: (wait.eligible, wait.flow)).flow
 
 
@@ -162,6 +167,11 @@ class ShaperCycle:
     max{release time, G} enters when timer_policy picks it. The policy sees
     the eligible flows in each cycle that no departure test takes, and the
     default enters the earliest at once.
+
+    Entry order follows Section 12.3: a packet eligible at the test of its
+    RELEASE enters in that test, so such packets enter in the order in which
+    their RELEASEs were accepted, whatever their flow numbers, while the order
+    of packets that waited is the policy's, which the datasheet leaves free.
     """
 
     def __init__(self, flows=512, timer_policy=None):
@@ -184,6 +194,7 @@ class ShaperCycle:
         self.stage = {}
         self.buffered = set()
         self.timer = set()
+        self.last_release_entry = -1
 
     # =========================================================================
     # Queries
@@ -218,6 +229,8 @@ class ShaperCycle:
             self._write(*inputs.param)
 
         if inputs.release is not None:
+            if isinstance(inputs.release, Release):
+                inputs.release.accepted = cycle
             self.events.append((cycle + RELEASE_TO_TEST, inputs.release))
 
         self._extract(cycle, inputs)
@@ -308,6 +321,12 @@ class ShaperCycle:
 
     def _enter(self, flow, state, cycle, path):
         packet = state.buffered
+        if path == "release":
+            # Section 12.3: packets that enter at their RELEASE test enter in
+            # the order of acceptance
+            assert packet.accepted > self.last_release_entry, \
+                f"flow {flow}: RELEASE of cycle {packet.accepted} entered out of acceptance order"
+            self.last_release_entry = packet.accepted
         shaping = state.shaping
         earliest = self._eligible_time(state)
         eligible = self.now

@@ -204,13 +204,16 @@ class CycleEnv:
     def offer(self, flow, length, arrival=0):
         self.sources[flow].offers.append(Offer(length, arrival))
 
-    def release_at(self, cycle, flow, length, seq=None):
-        """A RELEASE in a given cycle, outside the playout stand-in."""
+    def release_at(self, cycle, flow, length, seq=None, release_time=None):
+        """A RELEASE in a given cycle, outside the playout stand-in.
+
+        Its release time is now in that cycle unless one is given.
+        """
         source = self.sources[flow]
         if seq is None:
             seq = source.seq
             source.seq += 1
-        self.script[cycle] = Release(flow, seq, self._slot(flow, seq), length, None)
+        self.script[cycle] = Release(flow, seq, self._slot(flow, seq), length, release_time)
 
     def _slot(self, flow, seq):
         return (flow * 32 + seq) % 16384
@@ -317,10 +320,11 @@ class CycleEnv:
 
         release = self._pick_release()
         if isinstance(release, Release):
-            release.release_time = self.now
+            if release.release_time is None:
+                release.release_time = self.now
             self._drive("release_i", pack(RELEASE, flow=release.flow, ext_seq=release.ext_seq,
                                           slot=release.slot, length=release.length,
-                                          release_time=self.now))
+                                          release_time=release.release_time))
         elif isinstance(release, Command):
             self._drive("release_i", pack(RELEASE, is_cmd=1, cmd=release.cmd, flow=release.flow))
         self._drive("release_valid_i", int(release is not None))
@@ -628,6 +632,43 @@ async def equal_due_dates(dut):
     report(dut, f"due dates {dues}, departure order {[d.flow for d in env.departures]}")
     assert len(set(dues)) == 1, dues
     assert [d.flow for d in env.departures] == order
+
+
+@cycle_test
+async def same_release_time(dut):
+    """Packets of four flows with one release time: entry order, then equal deltas by entry."""
+    env = await started(dut, seed=53, steps=[2])
+    order = [9, 4, 7, 1]
+    flows = {flow: shaping(100 * 1000, 1000, 400) for flow in order}
+    await setup_flows(env, flows)
+    seen = {}
+    for ahead in (40, 300):
+        # Idle long enough that G and TDT lie before the release time
+        env.skip = env.now + 400_000
+        await env.run(2)
+        base = env.cycle + 2
+        release_time = env.now + 2 * (2 + 10) + ahead
+        # The egress holds until every packet has entered
+        env.hold_until = base + 12 + (2 * 12 + ahead) // 2 + 40
+        for index, flow in enumerate(order):
+            env.release_at(base + index, flow, 986, release_time=release_time)
+        await env.drain()
+        entries = sorted((env.flow_departures(flow)[-1].entry for flow in order),
+                         key=lambda entry: entry.cycle)
+        departed = [d.flow for d in env.departures[-len(order):]]
+        seen[ahead] = [entry.flow for entry in entries]
+        report(dut, f"release time {ahead} ns after the tests: entered in flow order "
+                    f"{seen[ahead]} at {[entry.eligible - release_time for entry in entries]} ns "
+                    f"after the release time by {[entry.path for entry in entries]}, "
+                    f"departed {departed}")
+        # Section 12.1: no entry before the release time. Section 12.3: equal
+        # deltas give due dates in entry order, so they leave in that order.
+        assert all(entry.eligible >= release_time for entry in entries), entries
+        assert all(entry.idd == datasheet_delta(flows[entry.flow]) for entry in entries), entries
+        assert departed == seen[ahead], (departed, seen[ahead])
+    # The datasheet leaves the order of waiting packets free; the test shows
+    # that neither the release order nor the flow order is kept in general
+    report(dut, f"entry orders {seen}; release order {order}")
 
 
 @cycle_test

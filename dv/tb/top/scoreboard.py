@@ -48,6 +48,13 @@ SCHEDULING_GUARD_NS = 250
 # equal, are not compared.
 SCHEDULING_DUE_GUARD_NS = 50
 
+# Equal due dates leave in entry order, and the datasheet leaves free the
+# order in which packets of different flows released at the same time enter
+# (Section 12.3). Entries closer than this in the model, the spread of the
+# block's entry lag, count as released together, and their order is not
+# compared.
+SCHEDULING_ENTRY_GUARD_NS = 50
+
 
 class Scoreboard:
     def __init__(self, env, config, flows, log):
@@ -360,14 +367,17 @@ class Scoreboard:
     # Scheduling order
     # =========================================================================
 
-    def check_scheduling(self, guard_ns=SCHEDULING_GUARD_NS, due_guard_ns=SCHEDULING_DUE_GUARD_NS):
+    def check_scheduling(self, guard_ns=SCHEDULING_GUARD_NS, due_guard_ns=SCHEDULING_DUE_GUARD_NS,
+                         entry_guard_ns=SCHEDULING_ENTRY_GUARD_NS):
         """Each departure against the model's EDD keys of the packets waiting.
 
         The departure time is taken from the launch, which the egress hold
         places exactly EGRESS_LATENCY after it while no launch is late.
         Returns the number of waiting packets that each rule put behind a
         departure (class, due date, and entry order among equal due dates),
-        and the number of pairs left out as too close.
+        the number of pairs left out as too close, and the pairs of equal due
+        dates released together, whose order is free, with how many of them
+        left in flow number order.
         """
         latency = self.config.egress_latency
         assert latency, "departure times are taken from the egress hold"
@@ -387,7 +397,7 @@ class Scoreboard:
                 behind[(flow, model.ext)] = previous[flow]
             previous[flow] = adt
 
-        counts = {"class": 0, "due": 0, "entry": 0, "close": 0}
+        counts = {"class": 0, "due": 0, "entry": 0, "close": 0, "together": 0, "flow_order": 0}
         for index, (_, adt, flow, model) in enumerate(departures):
             key = (model.class_two, model.due, model.stamp)
             for _, _, other_flow, other in departures[index + 1:]:
@@ -396,8 +406,12 @@ class Scoreboard:
                     continue
                 other_key = (other.class_two, other.due, other.stamp)
                 gap = abs(other.due - model.due)
+                together = abs(other.entry - model.entry) < entry_guard_ns
                 if other.class_two == model.class_two and 0 < gap < due_guard_ns:
                     counts["close"] += 1
+                elif other.class_two == model.class_two and gap == 0 and together:
+                    counts["together"] += 1
+                    counts["flow_order"] += int(flow < other_flow)
                 elif other_key < key:
                     self.error(f"departure at {adt}: flow {flow} ext {model.ext} (class "
                                f"{model.class_two + 1}, due {model.due}, entry {model.entry}) left "

@@ -78,11 +78,15 @@ async def edd_order_under_congestion(dut):
     counts = scoreboard.check_scheduling()
     await scoreboard.check_counters(registers)
     dut._log.info("waiting packets put behind a departure by class %d, due date %d, entry order "
-                  "%d, too close to compare %d", counts["class"], counts["due"], counts["entry"],
-                  counts["close"])
+                  "%d, too close to compare %d; equal due dates released together, in free order, "
+                  "%d (%d of them left in flow number order)", counts["class"], counts["due"],
+                  counts["entry"], counts["close"], counts["together"], counts["flow_order"])
     assert not await registers.get("IRQ_STATUS") & (1 << p.IRQ_LATE_LAUNCH), \
         "a late launch leaves departure times unknown"
     assert len(env.tx) == len(scoreboard.model.sent), (len(env.tx), len(scoreboard.model.sent))
-    assert all(counts[rule] for rule in ("class", "due", "entry")), \
+    # Equal due dates in the model come from packets released together, whose
+    # order Section 12.3 leaves free; the shaper's cycle testbench checks
+    # entry order among equal due dates exactly
+    assert all(counts[rule] for rule in ("class", "due", "together")), \
         f"a scheduling rule was never exercised: {counts}"
     scoreboard.finish()
