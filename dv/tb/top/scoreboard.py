@@ -72,6 +72,7 @@ class Scoreboard:
         self.parsed = {}
         self.same_cycle_pairs = {}
         self.model_written = {}
+        self.earlier_keys = {}
 
     def error(self, text):
         self.errors.append(text)
@@ -86,7 +87,15 @@ class Scoreboard:
     # Model run
     # =========================================================================
 
-    def run_model(self, keys=None, start_enabled=True):
+    def run_model(self, keys=None, start_enabled=True, initial=None, events=()):
+        """Run the shared model on the frames seen.
+
+        initial maps a flow to the parameters, destination address and port it
+        started with, where they changed later, and events holds timed
+        software changes (time, kind, data): "remove_key" and "add_key" of a
+        (leg, address, port, flow), "params" of a (flow, params), "enable" and
+        "disable" of a flow.
+        """
         model = Block(self.config, Latencies(write=MODEL_WRITE_NS, read=600))
         self.model_written = {}
         written = model._on_written
@@ -96,13 +105,23 @@ class Scoreboard:
             written(accepted)
 
         model._on_written = record_written
+        initial = initial or {}
         for flow in self.flows.values():
-            model.set_params(flow.flow, flow.params)
+            params, rx_ip, rx_port = initial.get(flow.flow, (flow.params, flow.rx_ip, flow.rx_port))
+            if (rx_ip, rx_port) != (flow.rx_ip, flow.rx_port):
+                self.earlier_keys[(rx_ip, rx_port)] = flow.flow
+            model.set_params(flow.flow, params)
             for leg in range(2):
                 if keys is None or (leg, flow.flow) in keys:
-                    model.add_key(leg, flow.rx_ip, flow.rx_port, flow.flow)
+                    model.add_key(leg, rx_ip, rx_port, flow.flow)
             if start_enabled:
                 model.enable(flow.flow, 0)
+        for time, kind, data in events:
+            if kind in ("enable", "disable"):
+                getattr(model, kind)(data, time)
+            else:
+                model._push(time, 0, "software", (kind, data))
+        model._on_software = lambda change: self.software_change(model, *change)
         for time, kind, flow in self.commands:
             if kind == "disable":
                 model.disable(flow, time)
@@ -133,6 +152,18 @@ class Scoreboard:
         self.same_cycle_pairs = self.count_same_cycle_pairs(model)
         self.removed |= {(item.flow, item.ext) for item in model.read_failed}
         return model
+
+    @staticmethod
+    def software_change(model, kind, data):
+        if kind == "remove_key":
+            leg, rx_ip, rx_port, _ = data
+            model.remove_key(leg, rx_ip, rx_port)
+        elif kind == "add_key":
+            model.add_key(*data)
+        elif kind == "params":
+            model.set_params(*data)
+        else:
+            raise ValueError(f"unknown software change {kind}")
 
     def errored(self, bursts):
         """Predicate on accepted packets whose burst was answered with an error."""
@@ -185,6 +216,10 @@ class Scoreboard:
         for flow in self.flows.values():
             if (descriptor.dst_ip, descriptor.dst_port) == (flow.rx_ip, flow.rx_port):
                 return flow.flow, descriptor.datagram
+        # A flow whose key changed still owns the frames of its earlier keys
+        flow = self.earlier_keys.get((descriptor.dst_ip, descriptor.dst_port))
+        if flow is not None:
+            return flow, descriptor.datagram
         return None, None
 
     def join_order(self, frames):

@@ -4,6 +4,7 @@
 
 import os
 import random
+import time
 from pathlib import Path
 from collections import defaultdict
 from dataclasses import dataclass, field
@@ -14,7 +15,7 @@ from cocotb.triggers import RisingEdge
 from env import Env, bring_up
 from scoreboard import Scoreboard
 from sps_model import params as p
-from sps_model.counters import Flow, Group, Rx
+from sps_model.counters import Group, Rx
 from sps_model.egress import rewrite
 from sps_model.parser import lookup_key
 from test_datapath import config
@@ -32,10 +33,11 @@ DELAY_NS = 12_000
 SKEW_NS = 3_000
 LOSS = 0.08
 EXTRA_KEYS = 1024
+SLOW_PORT_RATE = 0x28F5C290     # 0.16 ns per byte, half the port's 100 Gb/s
+SLOW_NS = 6_000
 MOVED_INSERTS = 48
 RECREATED = 24 if LONG else 6
 TAIL_ROUNDS = 30 if LONG else 2
-SAMPLED_COUNTERS = 48
 
 
 @dataclass
@@ -60,6 +62,7 @@ class FullScaleState:
     commits: int = 0
     peak_keys: int = 0
     running: bool = True
+    changes: list = field(default_factory=list)
 
 
 def ring_layout(generator):
@@ -251,6 +254,11 @@ async def recreate_flow(env, software, state, number):
     for leg in range(2):
         await software.delete(leg, flow.rx_ip, flow.rx_port)
     await software.flush()
+    # The model takes each change at the time its command completed
+    changes = state.changes
+    changes += [(env.now(env.cycle), "remove_key", (leg, flow.rx_ip, flow.rx_port, number))
+                for leg in range(2)]
+    changes.append((env.now(env.cycle), "disable", number))
     await registers.flow_command(number, p.FLOW_DISABLE)
     assert await registers.wait_idle(number), f"flow {number} stays busy after DISABLE"
 
@@ -261,16 +269,37 @@ async def recreate_flow(env, software, state, number):
     flow.ssrc += 0x10000
     flow.seq = (flow.seq + 20000) & 0xFFFF
     await software.write_params(number, params)
+    changes.append((env.now(env.cycle), "params", (number, params)))
+    changes.append((env.now(env.cycle), "enable", number))
     await registers.flow_command(number, p.FLOW_ENABLE)
     for leg in range(2):
         await software.insert(leg, flow.rx_ip, flow.rx_port, number)
     await software.flush()
+    changes += [(env.now(env.cycle), "add_key", (leg, flow.rx_ip, flow.rx_port, number))
+                for leg in range(2)]
     stream.exempt = False
 
 
 # =============================================================================
 # Checks
 # =============================================================================
+
+def match_departures(env, scoreboard, model):
+    """Pair each transmitted frame with the model's departure of the same bytes.
+
+    Returns the frames that the model does not send.
+    """
+    sent = {(item.flow, bytes(item.frame)): item for item in model.sent}
+    unmatched = []
+    for frame in env.tx:
+        flow = scoreboard.flow_of(frame)
+        item = sent.pop((flow, bytes(frame.data)), None)
+        if item is None:
+            unmatched.append((frame, flow))
+        else:
+            scoreboard.matched[flow].append((item, frame))
+    return unmatched
+
 
 def serial_ascending(seqs):
     return all(0 < (later - earlier) & 0xFFFF < 0x8000 for earlier, later in zip(seqs, seqs[1:]))
@@ -332,6 +361,8 @@ async def full_scale_run(dut):
         flow.params = flow.params.copy(ssrc=epoch_ssrc(number, 0))
         flow.seq = generator.randrange(1 << 16)
         flows.append(flow)
+    # The model starts every flow from these, and re-created flows change later
+    initial = {flow.flow: (flow.params, flow.rx_ip, flow.rx_port) for flow in flows}
     registers = await bring_up(env, cfg, [], keys=False)
     state = FullScaleState([Stream(flow) for flow in flows], {})
     software = Software(env, registers, state)
@@ -351,7 +382,15 @@ async def full_scale_run(dut):
     task = cocotb.start_soon(traffic(env, state, generator))
     await lookup_and_lifecycle(env, software, state, generator)
     changes_done = env.cycle
-    for _ in range(TAIL_ROUNDS * p.NUM_FLOWS * ROUND_GAP):
+
+    # The port runs at half its rate for a while, so that packets of both
+    # classes wait in the scheduler and the order check has departures to
+    # judge. The flows and their rings are sized for 100 Gb/s, and the backlog
+    # of about 3 us clears within the tail.
+    await registers.set("PORT_RATE_LO", SLOW_PORT_RATE)
+    await env.wait_cycles(env_cycles(SLOW_NS))
+    await registers.set("PORT_RATE_LO", cfg.port_rate & 0xFFFFFFFF)
+    for _ in range(TAIL_ROUNDS * p.NUM_FLOWS * ROUND_GAP - env_cycles(SLOW_NS)):
         await RisingEdge(dut.clk_i)
     state.running = False
     await task
@@ -359,10 +398,25 @@ async def full_scale_run(dut):
 
     # Port: nothing misrouted, once and ascending, nothing of an unchanged key lost
     scoreboard = Scoreboard(env, cfg, flows, dut._log)
+    scoreboard.ready_cycle = env.ready_cycle
     errors, delivered, required, lost = check_port(env, state, scoreboard)
     scoreboard.check_port_conformance()
-    errors += scoreboard.errors
-    errors += env.violations
+
+    # Class and due-date order of every departure of the 512 flows, against
+    # the due dates and entry times of the model, which takes the software's
+    # changes at the times they completed
+    model_start = time.monotonic()
+    model = scoreboard.run_model(initial=initial, events=state.changes)
+    unmatched = match_departures(env, scoreboard, model)
+    model_seconds = time.monotonic() - model_start
+    for frame, flow in unmatched:
+        errors.append(f"cycle {frame.first_cycle}: flow {flow} sent a frame that the model "
+                      f"does not send")
+    counts = scoreboard.check_scheduling()
+    if await registers.get("IRQ_STATUS") & (1 << p.IRQ_LATE_LAUNCH):
+        errors.append("a late launch leaves departure times unknown")
+    if not (counts["class"] and counts["due"]):
+        errors.append(f"a scheduling rule was never exercised: {counts}")
 
     # Counters
     for leg in range(2):
@@ -373,13 +427,13 @@ async def full_scale_run(dut):
             value = await registers.counter(Group.LEG, reason, leg)
             if value:
                 errors.append(f"leg {leg}: {reason.name} {value}")
-    sent_per_flow = defaultdict(int)
-    for frame in env.tx:
-        sent_per_flow[scoreboard.flow_of(frame)] += 1
-    for number in generator.sample(range(p.NUM_FLOWS), SAMPLED_COUNTERS):
-        value = await registers.counter(Group.FLOW, Flow.TX_PACKETS, 0, number)
-        if value != sent_per_flow[number]:
-            errors.append(f"flow {number}: FC_TX_PACKETS {value}, port saw {sent_per_flow[number]}")
+    # Every counter of the legs and of all 512 flows, against the model, and
+    # the transmit counters against the port
+    counter_start = time.monotonic()
+    await scoreboard.check_counters(registers)
+    counter_seconds = time.monotonic() - counter_start
+    errors += scoreboard.errors
+    errors += env.violations
 
     # The run reached the sizes it is meant to cover
     if state.peak_keys != 2 * p.NUM_FLOWS + EXTRA_KEYS:
@@ -398,7 +452,12 @@ async def full_scale_run(dut):
               f"at most; {len(state.ended)} flows re-created; {state.frames_per_leg} frames per "
               f"leg, {delivered} delivered, {required} required, {lost} of them lost; "
               f"{monitor.checked_writes} writes and {monitor.checked_reads} reads checked "
-              f"against the rings")
+              f"against the rings; {len(env.tx) - len(unmatched)} departures of "
+              f"{len(scoreboard.matched)} flows checked for order, waiting packets put behind "
+              f"a departure by class {counts['class']}, due date {counts['due']}, entry order "
+              f"{counts['entry']}, too close to compare {counts['close']}, released together "
+              f"{counts['together']}; model {model_seconds:.0f} s, counters of "
+              f"{len(scoreboard.flows)} flows read in {counter_seconds:.0f} s")
     dut._log.info(report)
     (BUILD / "full_scale.txt").write_text(report + "\n")
     assert not errors, f"{len(errors)} errors, first: " + "; ".join(errors[:5])
