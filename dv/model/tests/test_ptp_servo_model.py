@@ -2,7 +2,9 @@
 # test_ptp_servo_model.py : matcher, servo and plant model tests
 # =============================================================================
 
+import re
 from fractions import Fraction
+from pathlib import Path
 
 import pytest
 
@@ -166,6 +168,35 @@ def test_lock_target_default_gains(ppm):
     assert figures["held"] == HOLD_SAMPLES
     assert figures["states"] == {"LOCKED"}
     assert figures["offset"] <= OFFSET_LIMIT
+
+
+def register_resets():
+    """Reset values of sps_ptp_reg_pkg, by name."""
+    package = Path(__file__).resolve().parents[3] / "rtl" / "ptp" / "sps_ptp_reg_pkg.sv"
+    values = {}
+    for name, value in re.findall(r"localparam logic \[31:0\] (\w+)_RESET\s*=\s*([^;]+);",
+                                  package.read_text()):
+        fields = re.findall(r"(\d+)'([dh])([0-9a-fA-F_]+)", value)
+        total = 0
+        for width, base, digits in fields:
+            total = (total << int(width)) | int(digits.replace("_", ""), 16 if base == "h" else 10)
+        values[name] = total
+    return values
+
+
+def test_config_defaults_are_register_resets():
+    resets = register_resets()
+    config = s.ServoConfig()
+    assert config.kp == resets["SERVO_KP"] and config.ki == resets["SERVO_KI"]
+    assert config.gain_shift == resets["SERVO_SHIFT"] & 0x3F
+    assert config.filter_shift == resets["SERVO_SHIFT"] >> 8 & 7
+    assert config.step_threshold == resets["STEP_THRESHOLD"]
+    assert config.lock_threshold == resets["LOCK_THRESHOLD"]
+    assert config.unlock_threshold == resets["UNLOCK_THRESHOLD"]
+    assert config.outlier_threshold == resets["OUTLIER_THRESHOLD"]
+    assert config.lock_count == resets["LOCK_COUNT"]
+    assert config.holdover_timeout == resets["HOLDOVER_TIMEOUT"]
+    assert config.freq_max == resets.get("FREQ_MAX", 1 << 24)
 
 
 def test_default_gains_match_register_reset():
