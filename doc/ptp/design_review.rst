@@ -130,3 +130,109 @@ finding.
      - The period is whole nanoseconds plus num/den with an exact remainder
        accumulator.
      - Clock testbench: test_perout_frame_period, test_perout_fraction
+   * - Q1
+     - The servo is LOCKED with a last offset of +10 ns, so the clock runs
+       at W = i − 1,002 at the default gains. The holdover timeout is first
+       met in cycle c, and software issues a STEP with command cycle c + 2.
+       The update f = i reaches the clock in c + 4 with the epoch E(c + 4),
+       but it is judged against E(c + 7), which counts the STEP, so it is
+       dropped as RESULT_STALE. The servo stays in HOLDOVER and SERVO_FREQ
+       shows i, while the clock keeps i − 1,002 (112 ppb, about 0.4 ms per
+       hour) for the whole holdover, which breaks the holdover target. A SET
+       or STEP with command cycle c + 1 or c + 3 does the same, although the
+       update carries no phase.
+     - Medium
+     - Open
+     - None yet
+   * - Q2
+     - Software moves the parent from A (path 0.3 µs) to B (path 2.5 µs, in
+       time with A) and writes PARENT_PORT last, with command cycle k. A
+       Delay_Resp from A leaves the slave port in k − 1 and is matched under
+       the old configuration in k. Its delay sample leaves the matcher in
+       k + 9, after the clear reached the servo in k + 1, so the cleared
+       filter loads 0.3 µs from it. B's first sync sample then gives an
+       offset of 2.2 µs, which is stepped out and leaves the ToD 2.2 µs
+       behind B. B's delay samples of 2.5 µs are outliers until eight have
+       been rejected, so with Delay_Req at half the Sync rate the servo
+       reports LOCKED 2.2 µs off before the filter reloads, and then slews
+       the error that the step on the first filtered offset was meant to
+       remove. Every message that leaves the port in k − 9 to k − 1 gives a
+       sample that outlives the clear in this way.
+     - Medium
+     - Open
+     - None yet
+   * - Q3
+     - The holdover timeout is first met in cycle c. HOLDOVER starts only in
+       c + 4, but the servo counts as idle in c + 1 to c + 3, and the
+       datasheet gives the outcome only for a take in c. A sync sample
+       taken in c + 1 is processed as LOCKED, so it does not return the
+       servo to LOCKING, and its PI update reaches the clock in c + 12,
+       after f = i in c + 4. If the HOLDOVER of c + 4 stands, the servo
+       holds W = sat(i − p) in HOLDOVER. A disable in c + 2 likewise leaves
+       HOLDOVER shown with ENABLE clear, and after a clear in c + 2 the new
+       parent's first sample moves the servo from HOLDOVER to LOCKING, which
+       skips the step on the first filtered offset.
+     - Low
+     - Open
+     - None yet
+   * - Q4
+     - A sample is taken in cycle t, so its frequency update reaches the
+       clock in t + 11. Software clears SERVO_CTRL.ENABLE with command cycle
+       t + 2, writes FREQ with command cycle t + 5, which is accepted, and
+       sets ENABLE with command cycle t + 8. In t + 11 the update carries
+       the current epoch and ENABLE is set, so the rule for results at the
+       clock applies it and the word that software wrote is lost. The rules
+       for clear, enable and disable say instead that the results of a
+       sample that finishes after ENABLE was cleared are dropped, and that
+       the enable loads i with the word that software wrote. This is the
+       late PI result of P4, let through by the re-enable.
+     - Low
+     - Open
+     - None yet
+   * - Q5
+     - Software writes PEROUT_CTRL with ARM set and command cycle k − 1, so
+       ARMED is set from k + 1, and a servo step reaches the clock in k. The
+       step disarms the output, so nothing fires from k + 2, but it sets
+       PEROUT_DISARMED only when the output was armed, and ARMED is still
+       clear in k. Read literally, the output ends disarmed without
+       PEROUT_DISARMED, and software that waits for PEROUT_FIRED or
+       PEROUT_DISARMED waits without end. The rule that an ARM wins covers
+       only an ARM in the same command cycle, so this outcome is not given.
+     - Low
+     - Open
+     - None yet
+   * - Q6
+     - A sample with an offset of +1 µs is taken in cycle t, and software
+       lowers SERVO_KP from 25,655 to 2,566 with command cycle t + 5, as
+       software does to narrow the loop once it is LOCKED. The datasheet
+       gives no cycle at which a sample reads the gains, the shift, the
+       thresholds, LOCK_COUNT, INITIAL_DELAY or FREQ_MAX, and a register
+       write acts in its command cycle. The proportional term is 100,214
+       with the old gain and 10,023 with the new one, and neither if the
+       registered copies change between the four partial products, so the
+       model cannot match the frequency word sample for sample.
+     - Low
+     - Open
+     - None yet
+   * - Q7
+     - The servo is LOCKED, and software writes SERVO_CTRL with ENABLE and
+       STEP_IN_LOCK set to allow steps in lock. The datasheet says that
+       setting ENABLE sets the state UNLOCKED, clears the filter and loads
+       i with W. If a write of 1 over 1 counts as setting ENABLE, the servo
+       drops to UNLOCKED, loses its filter and moves i to sat(i − p), and if
+       only a change from 0 counts, nothing happens. The two readings give
+       a different state, filter and integral, and the datasheet does not
+       choose.
+     - Low
+     - Open
+     - None yet
+   * - Q8
+     - ToD(c − 1) is s seconds and 999,999,999.0 ns, and a servo step of
+       −1 ns is applied in cycle c − 1, so ToD(c) is s + 1 seconds and
+       0.083 ns. The increment crosses the second, and the step alone would
+       not, but the PPS rule makes no edge whenever a step was applied in
+       c − 1, so second s + 1 gets no PPS pulse. The stated intent is that
+       only a SET or STEP that crosses a second makes no edge.
+     - Low
+     - Open
+     - None yet
