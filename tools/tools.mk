@@ -73,6 +73,39 @@ test-sim2:
 	    $(CURDIR)/dv/tb/top:$(CURDIR)/dv/model -F $(CURDIR)/$(RTL_F) --seed $(SIM2_SEED); \
 	done
 
+# The PTP core's top-level testcases run one session each, on the harness
+# and sources of their Verilator runner, so the closed-loop cases spread over
+# SIM2_PTP_JOBS. A failing case does not stop the others. Each case leaves
+# its log in its own folder and a line in summary.txt.
+SIM2_PTP_BUILD   = $(SIM2_BUILD)/ptp_top
+SIM2_PTP_JOBS   ?= 4
+SIM2_PTP_CASES  ?= $(PTP_TOP_CASES)
+SIM2_PTP_PATH    = $(CURDIR)/dv/tb/ptp_top:$(CURDIR)/dv/model:$(CURDIR)/dv
+SIM2_PTP_SOURCES = $(CURDIR)/dv/tb/ptp_top/tb_ptp_top.sv -F $(CURDIR)/$(PTP_F) \
+                   -y $(CURDIR)/rtl/ptp -y $(CURDIR)/rtl/common
+
+.PHONY: test-sim2-ptp
+test-sim2-ptp:
+	rm -rf $(SIM2_PTP_BUILD) && mkdir -p $(SIM2_PTP_BUILD)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$(SIM2_PTP_JOBS) $(addprefix test-sim2-ptp/,$(SIM2_PTP_CASES)) \
+	  || status=1; \
+	sort $(SIM2_PTP_BUILD)/summary.txt; \
+	echo "test-sim2-ptp: $$(grep -c ' pass ' $(SIM2_PTP_BUILD)/summary.txt) of" \
+	  "$(words $(SIM2_PTP_CASES)) cases passed in $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# The case name is MODULE-TEST. The filter anchors the test's whole name.
+test-sim2-ptp/%:
+	@module=$(firstword $(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); start=$$(date +%s); \
+	COCOTB_TEST_FILTER="\.$$test\$$" COCOTB_RANDOM_SEED=$(SIM2_SEED) SEED=$(SIM2_SEED) \
+	  $(POPPY_COCOTB) $(SIM2_PTP_BUILD)/$* tb_ptp_top $$module $(SIM2_PTP_PATH) \
+	  $(SIM2_PTP_SOURCES) --seed $(SIM2_SEED) > $(SIM2_PTP_BUILD)/$*/run.log 2>&1; status=$$?; \
+	verdict=$$([ $$status = 0 ] && echo pass || echo FAIL); \
+	line="$$(printf '%-72s %s %5d s  %s' $* $$verdict $$(( $$(date +%s) - start )) \
+	  "$$(tail -1 $(SIM2_PTP_BUILD)/$*/run.log)")"; \
+	echo "$$line" >> $(SIM2_PTP_BUILD)/summary.txt; echo "$$line"; exit $$status
+
 # -----------------------------------------------------------------------------
 # Layout, outside CI
 # -----------------------------------------------------------------------------
@@ -120,6 +153,24 @@ define PNR_RECIPE
 status=0; \
 $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit/,$(PNR_UNITS)) || status=1; \
 $(PYTHON) pnr/report.py $(PNR_DIR) $(PNR_UNITS) || status=1; \
+exit $$status
+endef
+
+# The PTP core is laid out unit by unit through the same recipe, from its
+# own file list and constraints. Every unit synthesizes to under 40,000
+# cells, so each is laid out whole at the core's sizes (PORTS=4, 10 record
+# sources).
+PTP_PNR_UNITS ?= sps_ptp_records sps_ptp_regs sps_ptp_rx_port sps_ptp_tx_port \
+                 sps_ptp_servo sps_ptp_clock sps_ptp_match
+PTP_UNIT_VARS  = RTL_F=$(PTP_F) SYNTH_F=$(PTP_F) SYNTH_SDC=$(PTP_SDC) PNR_SDC=$(PTP_SDC)
+
+pnr-ptp-unit/%:
+	$(MAKE) --no-print-directory pnr-unit/$* $(PTP_UNIT_VARS)
+
+define PTP_PNR_RECIPE
+status=0; \
+$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-ptp-unit/,$(PTP_PNR_UNITS)) || status=1; \
+$(PYTHON) pnr/report.py $(PNR_DIR) $(PTP_PNR_UNITS) || status=1; \
 exit $$status
 endef
 
@@ -202,9 +253,44 @@ gate:
 gate-rtl:
 	$(call GATE_RUN,$(GATE_DIR)/rtl,-F $(abspath $(RTL_F)))
 
+# Units of the PTP core against the core's file list
+equiv-ptp-unit/%:
+	$(MAKE) --no-print-directory equiv-unit/$* $(PTP_UNIT_VARS)
+
+# The netlist of the whole PTP core runs on Poppy in the same way. Its
+# control outputs must be known in reset and in every cycle after it, the
+# identification and some reset values are read, and one Sync passes a
+# receive tap and one a transmit path, each read back as a record.
+# gate-ptp-rtl runs the same testbench on the RTL.
+PTP_GATE_DIR     ?= $(BUILD)/gate-ptp
+PTP_GATE_NETLIST ?= $(BUILD)/syn/$(PTP_TOP)/$(PTP_TOP).v
+PTP_GATE_PKGS     = rtl/ptp/sps_ptp_pkg.sv rtl/ptp/sps_ptp_reg_pkg.sv
+
+# $(1) the run folder, $(2) the design's sources and options
+define PTP_GATE_RUN
+mkdir -p $(1)
+cd $(1) && $(POPPY_SIM) $(2) $(abspath syn/sps_ptp_gate_tb.sv) --top sps_ptp_gate_tb > gate.log 2>&1; \
+  status=$$?; tail -4 gate.log; exit $$status
+endef
+
+.PHONY: gate-ptp gate-ptp-rtl
+gate-ptp:
+	test -s $(PTP_GATE_NETLIST) || { echo "gate-ptp: no netlist $(PTP_GATE_NETLIST)"; exit 1; }
+	$(call PTP_GATE_RUN,$(PTP_GATE_DIR),$(abspath $(PTP_GATE_PKGS) $(PTP_GATE_NETLIST) $(GATE_MODELS)) -nospecify)
+
+gate-ptp-rtl:
+	$(call PTP_GATE_RUN,$(PTP_GATE_DIR)/rtl,-F $(abspath $(PTP_F)))
+
 define SIGNOFF_RECIPE
 status=0; \
 $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix equiv-unit/,$(PNR_UNITS)) || status=1; \
 $(MAKE) --no-print-directory gate || status=1; \
+exit $$status
+endef
+
+define PTP_SIGNOFF_RECIPE
+status=0; \
+$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix equiv-ptp-unit/,$(PTP_PNR_UNITS)) || status=1; \
+$(MAKE) --no-print-directory gate-ptp || status=1; \
 exit $$status
 endef
