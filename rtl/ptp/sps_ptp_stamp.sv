@@ -23,7 +23,7 @@ module sps_ptp_stamp
 
   // verilog_format: off
   localparam int unsigned SUM_W   = 48;
-  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned CHUNK_W = 12;
   localparam int unsigned CHUNKS  = SUM_W / CHUNK_W;
   localparam int unsigned SHARE_W = 24;
   localparam int unsigned SEC_CHUNKS = SEC_W / CHUNK_W;

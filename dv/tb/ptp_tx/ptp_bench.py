@@ -3,7 +3,7 @@
 # =============================================================================
 
 import random
-from collections import defaultdict, deque
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,7 +11,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from ptp_port_ref import (BEAT_BYTES, IGNORE_REASONS, MSG_FIELDS, RECORD_FIELDS, PortCfg,
-                          TodModel, rx_events, stamp, tx_events, tx_output, unpack)
+                          rx_events, stamp, tx_events, tx_output, unpack)
 
 # Abort beat after reset: one byte of zero with tlast and tuser
 ABORT_KEEP = 1
@@ -51,7 +51,7 @@ class Bench:
     def __init__(self, dut, seed, tod, max_cycles):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.tod = tod if tod is not None else TodModel.__new__(TodModel)
+        self.tod = tod
         self.max_cycles = max_cycles
         self.cycle = 0
         self.in_reset = {}
@@ -266,7 +266,6 @@ class TxBench(Bench):
         self.ready = {}
         self.s_ready = {}
         self.observed = {}
-        self.out_frames = []    # completed output frames, see check()
 
     async def run(self, plan, drain=64):
         """plan: list of items, each ('frame', bytes, error, gap), ('reset',
