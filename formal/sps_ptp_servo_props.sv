@@ -141,6 +141,17 @@ module sps_ptp_servo_props
     end
   end
 
+  // Results of a sample whose processing saw ENABLE clear are withheld
+  logic kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= 1'b0;
+    end else begin
+      kept_q <= u_dut.results_kept;
+    end
+  end
+
   logic holdover_update;
   logic moved;
 
@@ -185,7 +196,7 @@ module sps_ptp_servo_props
     !rst_ni || ((!u_dut.freq_holdover_q || freq_valid)
                 && (!step_valid || u_dut.stage_q[5])
                 && (freq_valid == (u_dut.freq_holdover_q || (u_dut.stage_q[LAST_STAGE]
-                                                              && u_dut.pi_q)))));
+                                                              && u_dut.pi_q && kept_q)))));
   a_servo_changes_bound : assert property (@(posedge clk_i)
     !rst_ni || (age_q == '1) || (changes_q <= age_q));
   a_servo_epoch_count : assert property (@(posedge clk_i)

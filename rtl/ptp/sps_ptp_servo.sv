@@ -57,6 +57,7 @@ module sps_ptp_servo
   localparam int unsigned THRESHOLD_W = 32;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned FILTER_SHIFT_W = 3;
   localparam int unsigned HOLD_SHIFT = 26;
   localparam int unsigned ELAPSED_W = SYS_OUT_W - HOLD_SHIFT;
 
@@ -90,24 +91,17 @@ module sps_ptp_servo
 
   assign busy = |stage_q;
 
-  // Gains and clamp are taken from registered copies, so that the multiplies
-  // and the saturation start at a flop and not at the register bank
+  // The clamp for an enable comes from a registered copy of the register
+  logic [FREQ_MAX_W-1:0] limit;
   logic [FREQ_MAX_W-1:0] limit_q;
-  logic [    GAIN_W-1:0] kp_q;
-  logic [    GAIN_W-1:0] ki_q;
-  logic [   SHIFT_W-1:0] gain_shift_q;
+
+  assign limit = (cfg_i.freq_max > FREQ_MAX_LIMIT) ? FREQ_MAX_LIMIT : cfg_i.freq_max;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q      <= '0;
-      kp_q         <= '0;
-      ki_q         <= '0;
-      gain_shift_q <= '0;
+      limit_q <= '0;
     end else begin
-      limit_q      <= (cfg_i.freq_max > FREQ_MAX_LIMIT) ? FREQ_MAX_LIMIT : cfg_i.freq_max;
-      kp_q         <= cfg_i.kp;
-      ki_q         <= cfg_i.ki;
-      gain_shift_q <= cfg_i.gain_shift;
+      limit_q <= limit;
     end
   end
 
@@ -147,6 +141,19 @@ module sps_ptp_servo
 
   assign holdover_apply = !busy && holdover_cond_q
                        && ((control_state == SERVO_LOCKING) || (control_state == SERVO_LOCKED));
+
+  // A step in flight when the holdover update was sent makes the clock drop
+  // it as stale, so f = i is sent again after every epoch change in HOLDOVER
+  logic holdover_refresh;
+
+  assign holdover_refresh = !busy && epoch_change && (state_q == SERVO_HOLDOVER)
+                         && (control_state == SERVO_HOLDOVER);
+
+  // The results of a sample whose processing saw ENABLE clear are withheld,
+  // even if ENABLE is set again before they are due
+  logic results_kept;
+
+  assign results_kept = cfg_i.enable && !disable_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,6 +231,42 @@ module sps_ptp_servo
   always_ff @(posedge clk_i) begin
     if (incoming) begin
       wait_q <= sample_i;
+    end
+  end
+
+  // A sample is processed with the configuration of its take cycle, so a
+  // write during the processing acts from the next sample on
+  logic [    THRESHOLDS-1:0][THRESHOLD_W-1:0] threshold_q;
+  logic [    FREQ_MAX_W-1:0]                  sample_limit_q;
+  logic [        GAIN_W-1:0]                  kp_q;
+  logic [        GAIN_W-1:0]                  ki_q;
+  logic [       SHIFT_W-1:0]                  gain_shift_q;
+  logic [FILTER_SHIFT_W-1:0]                  filter_shift_q;
+  logic [    LOCK_RUN_W-1:0]                  lock_count_q;
+  logic                                       step_in_lock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_q    <= '0;
+      sample_limit_q <= '0;
+      kp_q           <= '0;
+      ki_q           <= '0;
+      gain_shift_q   <= '0;
+      filter_shift_q <= '0;
+      lock_count_q   <= '0;
+      step_in_lock_q <= 1'b0;
+    end else if (take) begin
+      threshold_q[THR_STEP]    <= cfg_i.step_threshold;
+      threshold_q[THR_LOCK]    <= cfg_i.lock_threshold;
+      threshold_q[THR_UNLOCK]  <= cfg_i.unlock_threshold;
+      threshold_q[THR_OUTLIER] <= cfg_i.outlier_threshold;
+      sample_limit_q           <= limit;
+      kp_q                     <= cfg_i.kp;
+      ki_q                     <= cfg_i.ki;
+      gain_shift_q             <= cfg_i.gain_shift;
+      filter_shift_q           <= cfg_i.filter_shift;
+      lock_count_q             <= cfg_i.lock_count;
+      step_in_lock_q           <= cfg_i.step_in_lock;
     end
   end
 
@@ -306,13 +349,6 @@ module sps_ptp_servo
   // Stages 2 and 3: thresholds, x beyond t is (t - x < 0) or (x + t < 0)
   // ===========================================================================
 
-  logic [THRESHOLDS-1:0][THRESHOLD_W-1:0] threshold;
-
-  assign threshold[THR_STEP]    = cfg_i.step_threshold;
-  assign threshold[THR_LOCK]    = cfg_i.lock_threshold;
-  assign threshold[THR_UNLOCK]  = cfg_i.unlock_threshold;
-  assign threshold[THR_OUTLIER] = cfg_i.outlier_threshold;
-
   logic [THRESHOLDS-1:0] above_borrow_q;
   logic [THRESHOLDS-1:0] below_carry_q;
   logic [THRESHOLDS-1:0] above_q;
@@ -328,13 +364,13 @@ module sps_ptp_servo
       logic [HALF_W:0] below_low;
       logic [HALF_W:0] above_high;
       logic [HALF_W:0] below_high;
-      above_low = {1'b0, threshold[t][15:0], 16'b0} - {1'b0, difference_low_q[HALF_W-1:0]};
-      below_low = {1'b0, difference_low_q[HALF_W-1:0]} + {1'b0, threshold[t][15:0], 16'b0};
-      above_high = {17'b0, threshold[t][31:16]}
+      above_low = {1'b0, threshold_q[t][15:0], 16'b0} - {1'b0, difference_low_q[HALF_W-1:0]};
+      below_low = {1'b0, difference_low_q[HALF_W-1:0]} + {1'b0, threshold_q[t][15:0], 16'b0};
+      above_high = {17'b0, threshold_q[t][31:16]}
                  - {difference_q[CF_W-1], difference_q[CF_W-1:HALF_W]}
                  - (HALF_W + 1)'(above_borrow_q[t]);
       below_high = {difference_q[CF_W-1], difference_q[CF_W-1:HALF_W]}
-                 + {17'b0, threshold[t][31:16]}
+                 + {17'b0, threshold_q[t][31:16]}
                  + (HALF_W + 1)'(below_carry_q[t]);
       above_borrow[t] = above_low[HALF_W];
       below_carry[t] = below_low[HALF_W];
@@ -423,7 +459,7 @@ module sps_ptp_servo
       .kp_i            (kp_q),
       .ki_i            (ki_q),
       .shift_i         (gain_shift_q),
-      .limit_i         (limit_q),
+      .limit_i         (sample_limit_q),
       .integral_i      (integral_q),
       .integral_valid_o(integral_valid),
       .integral_o      (integral_new),
@@ -538,7 +574,7 @@ module sps_ptp_servo
           end else begin
             decide_pi = 1'b1;
           end
-        end else if (cfg_i.step_in_lock && beyond_step) begin
+        end else if (step_in_lock_q && beyond_step) begin
           decide_step     = 1'b1;
           decide_lock_run = '0;
         end else begin
@@ -553,7 +589,7 @@ module sps_ptp_servo
           end else if (decide_lock_run != '1) begin
             decide_lock_run = decide_lock_run + 1'b1;
           end
-          if (decide_lock_run >= cfg_i.lock_count) begin
+          if (decide_lock_run >= lock_count_q) begin
             decide_state = SERVO_LOCKED;
           end
         end else if (account && (decide_state == SERVO_LOCKED) && beyond_unlock) begin
@@ -592,7 +628,7 @@ module sps_ptp_servo
 
   always_ff @(posedge clk_i) begin
     if (stage_q[3]) begin
-      filter_move_q <= $signed(difference_q) >>> cfg_i.filter_shift;
+      filter_move_q <= $signed(difference_q) >>> filter_shift_q;
     end
     if (stage_q[4]) begin
       filter_low_q <= {1'b0, filter_q[HALF_W-1:0]} + {1'b0, filter_move_q[HALF_W-1:0]};
@@ -692,9 +728,9 @@ module sps_ptp_servo
       freq_valid_q    <= 1'b0;
       freq_holdover_q <= 1'b0;
     end else begin
-      step_valid_q    <= decide && decide_step;
-      freq_valid_q    <= holdover_apply || (pi_freq_valid && pi_q);
-      freq_holdover_q <= holdover_apply;
+      step_valid_q <= decide && decide_step && results_kept;
+      freq_valid_q <= holdover_apply || holdover_refresh || (pi_freq_valid && pi_q && results_kept);
+      freq_holdover_q <= holdover_apply || holdover_refresh;
     end
   end
 
@@ -705,7 +741,7 @@ module sps_ptp_servo
       step_q.frac  <= step_frac;
       step_q.epoch <= sample_epoch_q;
     end
-    if (holdover_apply) begin
+    if (holdover_apply || holdover_refresh) begin
       freq_q.word <= integral_q;
     end else if (pi_freq_valid) begin
       freq_q.word  <= pi_freq;
@@ -789,6 +825,9 @@ module sps_ptp_servo
               freq_valid_o && !freq_holdover_q |-> freq_o.epoch == sample_epoch_q)
   `SPS_ASSERT(a_servo_step_ns, step_valid_o |-> step_o.ns < NS_PER_SEC)
   `SPS_ASSERT(a_servo_disabled_idle, (state_q == SERVO_DISABLED) |-> !busy && !take)
+  `SPS_ASSERT(a_servo_refresh_word, holdover_refresh |-> freq_word_q == integral_q)
+  `SPS_ASSERT(a_servo_no_result_disabled, step_valid_o || (freq_valid_o && !freq_holdover_q)
+                                          |-> $past(cfg_i.enable))
 
   // verilog_format: on
 

@@ -166,6 +166,9 @@ class ServoBench:
         self.clocks = 0
         self.sys_driven = deque([0] * (HOLD_LAG + 1), maxlen=HOLD_LAG + 1)
         self.last_take = None
+        self.last_epoch = 0
+        self.refreshes = 0
+        self.withheld = 0
         self.clear_pending = False
         self.disable_pending = False
         self.expected = deque()
@@ -250,6 +253,14 @@ class ServoBench:
         busy = self.busy()
         applied = False
 
+        # Results of a sample whose processing sees ENABLE clear are withheld;
+        # one due in this cycle is judged by the clock
+        if not self.enable:
+            kept = deque(entry for entry in self.expected
+                         if entry.holdover or entry.cycle <= self.clocks)
+            self.withheld += len(self.expected) - len(kept)
+            self.expected = kept
+
         # Clear and enable, held back while a sample is in processing
         if busy:
             if clear:
@@ -283,8 +294,14 @@ class ServoBench:
         if not self.enable:
             model.waiting = None
 
-        # Epoch change drops the waiting sample
+        # Epoch change drops the waiting sample, and in HOLDOVER sends f = i again
+        epoch_change = epoch != self.last_epoch
+        self.last_epoch = epoch
         self._model_call(model.set_epoch, epoch)
+        if epoch_change and not busy and model.state == s.HOLDOVER:
+            self.expected.append(Expected(self.clocks + 1, "freq", s.FreqUpdate(model.integral, 0),
+                                          holdover=True))
+            self.refreshes += 1
 
         # Holdover on the system time of three cycles before
         if not busy and model.state in (s.LOCKING, s.LOCKED):

@@ -236,7 +236,8 @@ async def disable_during_update(dut):
     await bench.settle()
     assert bench.model.state == s.DISABLED
     assert int(dut.state_o.value) == s.DISABLED
-    assert bench.plant.counters["result_stale"] == stale + 1
+    assert bench.withheld == 1
+    assert bench.plant.counters["result_stale"] == stale
     assert bench.plant.freq_word(bench.cycle) == word
 
     # Enable loads the software's word into the integral term
@@ -449,3 +450,140 @@ async def frequency_clamp(dut):
         assert bench.model.integral == sign * (1 << 12)
         assert bench.model.freq_word == sign * (1 << 12)
         assert bench.model.state != s.LOCKED
+
+
+# =============================================================================
+# Review rows Q1 and Q3 to Q7
+# =============================================================================
+
+async def offset_sample(bench, offset_ns):
+    """A near sync sample offset_ns from the filtered delay, of the current epoch."""
+    epoch = bench.plant.epoch(bench.cycle)
+    value = bench.model.filter + offset_ns * NS
+    await bench.deliver(m.Sample(m.SAMPLE_SYNC, False, value, None, None, epoch))
+
+
+def holdover_cycle(bench):
+    """First cycle whose system time meets the holdover timeout."""
+    return bench.plant.first_cycle_sys_time(bench.model.holdover_due(), bench.cycle)
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def holdover_refresh_after_step(dut):
+    # Q1: the clock dropped the holdover update as stale because a STEP was on
+    # its way, and kept the last PI word. The plant applies results without
+    # the command latency of the clock, so the bench writes that word itself;
+    # the epoch change of the STEP makes the servo send f = i again.
+    bench = await locked_bench(dut)
+    for delay in (0, 1, 5):
+        await bench.settle(70)
+        await offset_sample(bench, 10)
+        await bench.settle(70)
+        integral = bench.model.integral
+        pi_word = bench.plant.freq_word(bench.cycle)
+        assert pi_word != integral
+        await bench.advance_to(holdover_cycle(bench) + 6)
+        assert bench.model.state == s.HOLDOVER
+        bench.plant.write_freq(bench.cycle, pi_word)
+        for _ in range(delay):
+            await bench.tick()
+        refreshes = bench.refreshes
+        bench.plant.step_tod(bench.cycle, 1 << 32)
+        for _ in range(4):
+            await bench.tick()
+        assert bench.refreshes == refreshes + 1
+        assert bench.model.state == s.HOLDOVER
+        assert bench.plant.freq_word(bench.cycle) == integral
+        assert int(dut.freq_word_o.value) == m.wrap(integral, 32)
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def holdover_take_near_timeout(dut):
+    # Q3: the check of cycle c + 3 uses the system time of c; a sync sample
+    # taken in c to c + 2 is still in processing then, so no HOLDOVER
+    bench = await locked_bench(dut)
+    for delta in (0, 1, 2, 3):
+        await bench.settle(70)
+        await offset_sample(bench, 3)
+        await bench.settle(70)
+        start = holdover_cycle(bench)
+        await bench.advance_to(start + delta - 1)
+        changes = bench.counts["state_change"]
+        await offset_sample(bench, 3)
+        seen = set()
+        for _ in range(20):
+            seen.add(int(dut.state_o.value))
+            await bench.tick()
+        await bench.settle()
+        if delta < 3:
+            assert s.HOLDOVER not in seen and bench.counts["state_change"] == changes
+        else:
+            assert s.HOLDOVER in seen
+        assert bench.model.state in (s.LOCKING, s.LOCKED)
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def reenable_during_processing(dut):
+    # Q4: ENABLE clear in t + 2 and set again in t + 8; the update of the
+    # sample taken in t is withheld, so the word software wrote stays
+    bench = await locked_bench(dut)
+    await bench.settle(70)
+    await offset_sample(bench, 40)
+    await bench.tick()
+    await bench.tick()
+    await bench.set_enable(False)
+    await bench.tick()
+    await bench.tick()
+    word = -54_321
+    bench.plant.write_freq(bench.cycle, word)
+    for _ in range(3):
+        await bench.tick()
+    stale = bench.plant.counters["result_stale"]
+    await bench.set_enable(True)
+    await bench.settle()
+    assert bench.withheld == 1
+    assert bench.plant.counters["result_stale"] == stale
+    assert bench.plant.freq_word(bench.cycle) == word
+    assert bench.model.state == s.UNLOCKED
+    assert int(dut.integral_o.value) == m.wrap(word, 32)
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def configuration_at_take(dut):
+    # Q6: a sample is processed with the configuration of its take cycle
+    bench = await locked_bench(dut)
+    await bench.settle(70)
+    await offset_sample(bench, 1_000)
+    await bench.tick()
+    for _ in range(4):
+        await bench.tick()
+    for config in (bench.config, bench.model.config):
+        config.kp = 2_566
+        config.unlock_threshold = 0
+        config.filter_shift = 7
+    await bench.settle()
+    p = (25_655 * 1_000 * NS) >> 24
+    assert p == 100_214
+    assert bench.plant.freq_word(bench.cycle) == bench.model.integral - p
+    assert bench.model.state == s.LOCKED
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def enable_written_over_enable(dut):
+    # Q7: a write of ENABLE = 1 while it is set changes nothing
+    bench = await locked_bench(dut)
+    await bench.settle(70)
+    before = (bench.model.state, bench.model.loaded, bench.model.filter, bench.model.integral)
+    changes = bench.counts["state_change"]
+    bench.config.step_in_lock = True
+    bench.model.config.step_in_lock = True
+    await bench.set_enable(True)
+    await bench.settle(70)
+    after = (bench.model.state, bench.model.loaded, bench.model.filter, bench.model.integral)
+    assert after == before and bench.counts["state_change"] == changes
+    assert int(dut.state_o.value) == s.LOCKED
+    bench.check_counts()

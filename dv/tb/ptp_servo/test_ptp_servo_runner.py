@@ -28,7 +28,9 @@ TESTS = ["lock_plus_100ppm", "lock_minus_100ppm", "late_delay_req_paths", "holdo
          "holdover_across_wrap", "parent_seconds_away", "master_jumps_seconds",
          "parent_longer_path", "software_set_during_step", "disable_during_update",
          "random_rules", "stale_at_take", "enable_integral_saturates", "eight_offsets_beyond",
-         "outliers_reload_filter", "negative_delay_locked", "frequency_clamp"]
+         "outliers_reload_filter", "negative_delay_locked", "frequency_clamp",
+         "holdover_refresh_after_step", "holdover_take_near_timeout", "reenable_during_processing",
+         "configuration_at_take", "enable_written_over_enable"]
 
 
 def build_dir():
