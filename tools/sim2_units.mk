@@ -18,3 +18,10 @@ test-sim2-units:
 	  $(PYTHON) tools/sim2_units.py --build $(SIM2_UNITS_BUILD) \
 	  --timeout $(SIM2_UNITS_TIMEOUT) --max-rss-gb $(SIM2_UNITS_MAX_GB) \
 	  $(if $(filter 1,$(SIM2_UNITS_STOP)),--stop) $(SIM2_UNITS)
+
+# The PTP core's unit testbenches alone
+SIM2_PTP_UNITS ?= ptp_clock ptp_sync ptp_rx ptp_tx ptp_match ptp_servo ptp_regs
+
+.PHONY: test-sim2-ptp-units
+test-sim2-ptp-units:
+	$(MAKE) --no-print-directory test-sim2-units SIM2_UNITS="$(SIM2_PTP_UNITS)"

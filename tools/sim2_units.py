@@ -41,7 +41,18 @@ UNITS = [
     ("shaper_places",   "shaper/test_shaper_places.py",       "test_shaper_places",   []),
     ("egress",          "egress/test_egress.py",              "test_egress",          []),
     ("regs",            "regs/test_regs.py",                  "run",                  []),
+    ("ptp_clock",       "ptp_clock/test_ptp_clock.py",        "run",                  []),
+    ("ptp_sync",        "ptp_clock/test_sync.py",             "test_sync",            []),
+    ("ptp_rx",          "ptp_tx/test_ptp_rx.py",              "test_ptp_rx",          []),
+    ("ptp_tx",          "ptp_tx/test_ptp_tx.py",              "test_ptp_tx",          []),
+    ("ptp_match",       "ptp_match/test_ptp_match_runner.py", "test_ptp_match",       None),
+    ("ptp_servo",       "ptp_servo/test_ptp_servo_runner.py", "test_ptp_servo",       None),
+    ("ptp_regs",        "ptp_regs/test_ptp_regs.py",          "run",                  []),
 ]
+
+# Runners whose pytest fixture builds once for a list of tests. Each test
+# runs as a session of its own, and a failing one does not stop the rest.
+FIXTURE_UNITS = {"ptp_match": ("built", "TESTS"), "ptp_servo": ("built", "TESTS")}
 
 
 def entry_arguments(name, module):
@@ -196,6 +207,14 @@ def load_runner(path):
     return module
 
 
+def run_fixture_tests(module, entry, fixture, tests):
+    # A pytest fixture refuses a direct call, so its own function is taken
+    runner = getattr(module, fixture).__wrapped__()
+    for test in getattr(module, tests):
+        with contextlib.suppress(AssertionError):
+            getattr(module, entry)(runner, test)
+
+
 def run_unit(name, runner_file, entry, build_root, options):
     import cocotb_tools.runner
 
@@ -212,7 +231,10 @@ def run_unit(name, runner_file, entry, build_root, options):
     try:
         with contextlib.redirect_stdout(io.StringIO()):
             module = load_runner(path)
-            getattr(module, entry)(*entry_arguments(name, module))
+            if name in FIXTURE_UNITS:
+                run_fixture_tests(module, entry, *FIXTURE_UNITS[name])
+            else:
+                getattr(module, entry)(*entry_arguments(name, module))
     except Exception as error:
         stand_in.error = f"{type(error).__name__}: {error}"
     return stand_in

@@ -98,6 +98,7 @@ test-sim2-ptp:
 # The case name is MODULE-TEST. The filter anchors the test's whole name.
 test-sim2-ptp/%:
 	@module=$(firstword $(subst -, ,$*)); test=$(word 2,$(subst -, ,$*)); start=$$(date +%s); \
+	mkdir -p $(SIM2_PTP_BUILD)/$*; \
 	COCOTB_TEST_FILTER="\.$$test\$$" COCOTB_RANDOM_SEED=$(SIM2_SEED) SEED=$(SIM2_SEED) \
 	  $(POPPY_COCOTB) $(SIM2_PTP_BUILD)/$* tb_ptp_top $$module $(SIM2_PTP_PATH) \
 	  $(SIM2_PTP_SOURCES) --seed $(SIM2_SEED) > $(SIM2_PTP_BUILD)/$*/run.log 2>&1; status=$$?; \
