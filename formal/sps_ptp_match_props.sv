@@ -139,8 +139,8 @@ module sps_ptp_match_props
       delay_due_q <= '0;
       epoch_due_q <= '0;
     end else begin
-      sync_due_q <= {sync_due_q[LATENCY-2:0], completes};
-      delay_due_q <= {delay_due_q[LATENCY-2:0], response_pair && synced_q};
+      sync_due_q <= {clear_i ? '0 : sync_due_q[LATENCY-2:0], completes};
+      delay_due_q <= {clear_i ? '0 : delay_due_q[LATENCY-2:0], response_pair && synced_q};
       epoch_due_q <= {
         epoch_due_q[LATENCY-2:0],
         follow_pair ? sync_epoch_q : (completes ? rx_msg_i.epoch : req_epoch_q)
@@ -154,8 +154,9 @@ module sps_ptp_match_props
   logic               sync_out;
   logic               delay_out;
 
-  assign sync_due  = sync_due_q[LATENCY-1];
-  assign delay_due = delay_due_q[LATENCY-1];
+  // A clear cancels every pair of an earlier cycle, down to the one due now
+  assign sync_due  = sync_due_q[LATENCY-1] && !clear_i;
+  assign delay_due = delay_due_q[LATENCY-1] && !clear_i;
   assign epoch_due = epoch_due_q[LATENCY-1];
   assign sync_out  = sample_valid && (sample.kind == SAMPLE_SYNC);
   assign delay_out = sample_valid && (sample.kind == SAMPLE_DELAY);

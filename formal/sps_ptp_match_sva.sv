@@ -113,13 +113,19 @@ module sps_ptp_match_sva
     if (!rst_ni) begin
       promise_q <= '0;
     end else begin
-      promise_q <= {promise_q[LATENCY-2:0], promise};
+      promise_q <= {clear_i ? '0 : promise_q[LATENCY-2:0], promise};
     end
   end
 
   promise_t due;
 
-  assign due = promise_q[LATENCY-1];
+  // A clear cancels every pair of an earlier cycle, down to the one due now
+  always_comb begin
+    due = promise_q[LATENCY-1];
+    if (clear_i) begin
+      due = '0;
+    end
+  end
 
   // verilog_format: off
   // ===========================================================================

@@ -38,6 +38,7 @@ module sps_ptp_match
   localparam int unsigned HALF_W = CF_W / 2;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned OWED_W = 4;
+  localparam int unsigned LATENCY = 9;
 
   localparam logic [BODY_NS_W-1:0] BODY_NS_LIMIT = BODY_NS_W'(1_000_000_000);
   localparam logic signed [WHOLE_W-1:0] ONE_SEC = WHOLE_W'(1_000_000_000);
@@ -267,6 +268,10 @@ module sps_ptp_match
   // Difference, stage 1: seconds, ns and the sum of the corrections' low half
   // ===========================================================================
 
+  // A clear discards every pair still in the pipeline, down to the sample
+  // that leaves in its own cycle, so that no sample of the old parent
+  // reaches the servo after it
+
   logic      s1_valid_q;
   logic      s1_flush_q;
   operands_t s1_op_q;
@@ -276,7 +281,7 @@ module sps_ptp_match
       s1_valid_q <= 1'b0;
       s1_flush_q <= 1'b0;
     end else begin
-      s1_valid_q <= complete || resp_match;
+      s1_valid_q <= (complete || resp_match) && !clear_i;
       s1_flush_q <= in_flush_q;
     end
   end
@@ -303,7 +308,7 @@ module sps_ptp_match
       s2_valid_q <= 1'b0;
       s2_flush_q <= 1'b0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !clear_i;
       s2_flush_q <= s1_flush_q;
     end
   end
@@ -368,7 +373,7 @@ module sps_ptp_match
       s3_valid_q <= 1'b0;
       s3_flush_q <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q;
+      s3_valid_q <= s2_valid_q && !clear_i;
       s3_flush_q <= s2_flush_q;
     end
   end
@@ -413,7 +418,7 @@ module sps_ptp_match
       s4_valid_q <= 1'b0;
       s4_flush_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid_q && !clear_i;
       s4_flush_q <= s3_flush_q;
     end
   end
@@ -445,7 +450,7 @@ module sps_ptp_match
       s5_valid_q <= 1'b0;
       s5_flush_q <= 1'b0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s5_valid_q <= s4_valid_q && !clear_i;
       s5_flush_q <= s4_flush_q;
     end
   end
@@ -511,7 +516,7 @@ module sps_ptp_match
       s6_valid_q <= 1'b0;
       s6_sum_q   <= 1'b0;
     end else begin
-      s6_valid_q <= sync_out || delay_out;
+      s6_valid_q <= (sync_out || delay_out) && !clear_i;
       s6_sum_q   <= delay_out && near;
     end
   end
@@ -543,7 +548,7 @@ module sps_ptp_match
       s7_valid_q <= 1'b0;
       s7_sum_q   <= 1'b0;
     end else begin
-      s7_valid_q <= s6_valid_q;
+      s7_valid_q <= s6_valid_q && !clear_i;
       s7_sum_q   <= s6_sum_q;
     end
   end
@@ -570,7 +575,7 @@ module sps_ptp_match
     if (!rst_ni) begin
       sample_valid_q <= 1'b0;
     end else begin
-      sample_valid_q <= s7_valid_q;
+      sample_valid_q <= s7_valid_q && !clear_i;
     end
   end
 
@@ -583,7 +588,7 @@ module sps_ptp_match
     end
   end
 
-  assign sample_valid_o = sample_valid_q;
+  assign sample_valid_o = sample_valid_q && !clear_i;
   assign sample_o       = sample_q;
 
   // ===========================================================================
@@ -599,15 +604,19 @@ module sps_ptp_match
       events_q.sync_replaced        <= in_sync_q && sync_waiting;
       events_q.follow_up_unmatched  <= in_follow_q && !follow_match;
       events_q.delay_resp_unmatched <= in_resp_q && !resp_match;
-      events_q.delay_resp_no_sync   <= no_sync;
+      events_q.delay_resp_no_sync   <= no_sync && !clear_i;
       events_q.stale_epoch          <= stale_pulse;
-      events_q.sync_sample          <= s7_valid_q && (s7_sample_q.kind == SAMPLE_SYNC);
-      events_q.delay_sample         <= s7_valid_q && (s7_sample_q.kind == SAMPLE_DELAY);
+      events_q.sync_sample          <= s7_valid_q && !clear_i && (s7_sample_q.kind == SAMPLE_SYNC);
+      events_q.delay_sample         <= s7_valid_q && !clear_i && (s7_sample_q.kind == SAMPLE_DELAY);
       events_q.bad_origin           <= bad_origin;
     end
   end
 
-  assign events_o = events_q;
+  always_comb begin
+    events_o              = events_q;
+    events_o.sync_sample  = events_q.sync_sample && !clear_i;
+    events_o.delay_sample = events_q.delay_sample && !clear_i;
+  end
 
   // The slave port is filtered by the top; its write only clears
   logic unused_config;
@@ -627,6 +636,7 @@ module sps_ptp_match
   `SPS_ASSERT(a_match_tx_known, tx_valid_i |-> !$isunknown(tx_msg_i))
   `SPS_ASSERT(a_match_sample_known, sample_valid_o |-> !$isunknown(sample_o))
   `SPS_ASSERT(a_match_owed_room, owed_q != '1)
+  `SPS_ASSERT(a_match_clear_drains, clear_i |=> !sample_valid_o [* (LATENCY - 1)])
   `SPS_ASSERT(a_match_near_range,
               sample_valid_o && !sample_o.far |-> ($signed(sample_o.value) < NEAR_LIMIT)
                                                  && ($signed(sample_o.value) >= -NEAR_LIMIT))

@@ -93,6 +93,8 @@ class MatchBench:
         self.model_counts = {name: 0 for name in m.MATCH_EVENTS}
         assert set(m.MATCH_EVENTS) == set(EVENT_NAMES)
         self.samples = []
+        self.no_sync = deque()
+        self.discarded = 0
 
     async def start(self):
         dut = self.dut
@@ -138,9 +140,12 @@ class MatchBench:
             self.model.config = m.MatchConfig(**vars(config))
         if clear:
             self.model.clear()
+            self._discard()
         sample = self.model.cycle(self.epoch, rx=rx, tx=tx)
         for name in self.model.pulses:
             self.model_counts[name] += 1
+        if "delay_resp_no_sync" in self.model.pulses:
+            self.no_sync.append(self.clocks)
         if sample is not None:
             self.expected.append((self.clocks + LATENCY, sample))
 
@@ -148,6 +153,20 @@ class MatchBench:
         self._check()
         await RisingEdge(dut.clk_i)
         self.clocks += 1
+
+    def _discard(self):
+        # A clear drops every pair of an earlier message still in the pipeline:
+        # samples due from this cycle on, and the no-sync counts of Delay_Resps
+        # that reached the matcher in the six cycles before
+        for _, sample in self.expected:
+            name = "sync_sample" if sample.kind == m.SAMPLE_SYNC else "delay_sample"
+            self.model_counts[name] -= 1
+            self.discarded += 1
+        self.expected.clear()
+        while self.no_sync and self.no_sync[0] < self.clocks - 6:
+            self.no_sync.popleft()
+        self.model_counts["delay_resp_no_sync"] -= len(self.no_sync)
+        self.no_sync.clear()
 
     def _check(self):
         dut = self.dut
@@ -491,3 +510,38 @@ async def bad_origin(dut):
     assert bench.counts["bad_origin"] == 80, bench.counts
     assert bench.counts["follow_up_unmatched"] == 40, bench.counts
     assert bench.counts["sync_sample"] == samples, bench.counts
+
+
+# Q2: samples of messages that reached the matcher before a clear never leave it
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def clear_discards_pipeline(dut):
+    rng = random.Random(sim_options.seed() * 29 + 5)
+    bench = MatchBench(dut)
+    await bench.start()
+    traffic = Traffic(rng, bench)
+    traffic.source = lambda: (PARENT, DOMAIN)
+    traffic.difference_ns = lambda: rng.randrange(-10_000, 10_000)
+    traffic.epoch_of_stamp = lambda: bench.epoch
+    for gap in range(1, LATENCY + 3):
+        # A one-step Sync with a Delay_Req, the Delay_Resp a cycle later, and a
+        # clear gap cycles after the Sync
+        sync, _ = traffic.sync(False)
+        stamp = traffic.stamp()
+        sequence = traffic.next_sequence()
+        request = m.PtpMessage(m.MSG_DELAY_REQ, DOMAIN, False, 0, OWN, sequence, stamp=stamp,
+                               epoch=bench.epoch)
+        sec, ns = traffic.origin(stamp)
+        response = m.PtpMessage(m.MSG_DELAY_RESP, DOMAIN, False, 0, PARENT, sequence, sec, ns, OWN)
+        before = len(bench.samples)
+        await bench.tick(rx=sync, tx=request)
+        await bench.tick(rx=response, clear=gap == 1)
+        for _ in range(gap - 2):
+            await bench.tick()
+        if gap >= 2:
+            await bench.tick(clear=True)
+        await bench.drain()
+        left = len(bench.samples) - before
+        expected = 2 if gap > LATENCY + 1 else 1 if gap > LATENCY else 0
+        assert left == expected, f"clear {gap} cycles after the Sync: {left} samples, not {expected}"
+    bench.check_counts()
+    assert bench.discarded > 0

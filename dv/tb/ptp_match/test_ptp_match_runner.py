@@ -22,7 +22,7 @@ SOURCES = [
 ]
 
 TESTS = ["random_exchanges", "back_to_back", "epoch_inside_exchange", "configuration_writes",
-         "stale_in_both_directions", "bad_origin"]
+         "stale_in_both_directions", "bad_origin", "clear_discards_pipeline"]
 
 
 def build_dir():
