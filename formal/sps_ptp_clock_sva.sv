@@ -73,6 +73,26 @@ module sps_ptp_clock_sva
     end
   end
 
+  // A SET accepted in cycle k shows as step_o in k + 4
+  logic [      3:0] set_pipe_q;
+  logic [INC_W-1:0] inc_last_q;
+  logic             set_applied;
+  logic             carried;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_pipe_q <= '0;
+      inc_last_q <= NOMINAL_INC_RESET;
+    end else begin
+      set_pipe_q <= {set_pipe_q[2:0], sw_cmd_valid_i && (sw_cmd_i.cmd == CLOCK_CMD_SET)};
+      inc_last_q <= inc_pipe_q[2];
+    end
+  end
+
+  // The increment of the last cycle carried into the seconds, after any step
+  assign set_applied = set_pipe_q[3];
+  assign carried = {time_o.tod.ns, time_o.tod.frac} < (NS_W + FRAC_W)'(inc_last_q);
+
   // verilog_format: off
   // ===========================================================================
   // Properties
@@ -94,11 +114,10 @@ module sps_ptp_clock_sva
     $past(rst_ni) |-> step_o == (time_o.epoch != $past(time_o.epoch)));
 
   a_clock_pps_by_increment : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) && $rose(pps_o) |-> !step_o && (time_o.tod.sec != $past(time_o.tod.sec)));
+    $past(rst_ni) && $rose(pps_o) |-> !set_applied && carried);
 
   a_clock_pps_every_second : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(rst_ni) && !step_o && (time_o.tod.sec != $past(time_o.tod.sec))
-    && ($past(cfg_i.pps_width) != '0)
+    $past(rst_ni) && !set_applied && carried && ($past(cfg_i.pps_width) != '0)
     |-> pps_o);
 
   a_clock_freq_source : assert property (@(posedge clk_i) disable iff (!rst_ni)

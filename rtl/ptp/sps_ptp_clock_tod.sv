@@ -22,7 +22,7 @@ module sps_ptp_clock_tod
     output ptp_time_t             time_next_o,
     output logic      [SYS_W-1:0] sys_time_o,
 
-    // The ToD of the next cycle opens a second by its increment alone
+    // The increment of this cycle carries the next ToD into a new second
     output logic second_next_o,
 
     // A set or step waits in the addend stage
@@ -88,7 +88,15 @@ module sps_ptp_clock_tod
   ns_sum_t                add_ns;
   ptp_tod_t               add_d;
 
+  // The step alone, normalized, and whether the increment carries it into
+  // the next second. Together they decide the PPS edge of a stepped cycle.
+  logic                   step_wrap;
+  logic     [   NS_W-1:0] step_ns;
+
   ptp_tod_t               add_q;
+  logic     [   NS_W-1:0] add_step_ns_q;
+  logic     [ FRAC_W-1:0] add_step_frac_q;
+  logic                   add_inc_roll_q;
   logic                   add_jump_q;
   logic                   add_set_q;
   logic     [EPOCH_W-1:0] add_epoch_q;
@@ -102,21 +110,29 @@ module sps_ptp_clock_tod
     add_d.sec  = jump_value.sec + SEC_W'(add_ns.roll);
     add_d.ns   = add_ns.ns;
     add_d.frac = add_frac[FRAC_W-1:0];
+    step_wrap  = jump_value.ns >= NS_W'(NS_PER_SEC);
+    step_ns    = step_wrap ? jump_value.ns - NS_W'(NS_PER_SEC) : jump_value.ns;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      add_q       <= INC_RESET_TOD;
-      add_jump_q  <= 1'b0;
-      add_set_q   <= 1'b0;
-      add_epoch_q <= '0;
-      inc_next_q  <= NOMINAL_INC_RESET;
+      add_q           <= INC_RESET_TOD;
+      add_step_ns_q   <= '0;
+      add_step_frac_q <= '0;
+      add_inc_roll_q  <= 1'b0;
+      add_jump_q      <= 1'b0;
+      add_set_q       <= 1'b0;
+      add_epoch_q     <= '0;
+      inc_next_q      <= NOMINAL_INC_RESET;
     end else begin
-      add_q       <= add_d;
-      add_jump_q  <= jump_valid_i;
-      add_set_q   <= jump_valid_i && jump_set_i;
-      add_epoch_q <= jump_epoch_i;
-      inc_next_q  <= inc_i;
+      add_q           <= add_d;
+      add_step_ns_q   <= step_ns;
+      add_step_frac_q <= jump_value.frac;
+      add_inc_roll_q  <= add_ns.roll && !step_wrap;
+      add_jump_q      <= jump_valid_i;
+      add_set_q       <= jump_valid_i && jump_set_i;
+      add_epoch_q     <= jump_epoch_i;
+      inc_next_q      <= inc_i;
     end
   end
 
@@ -124,21 +140,36 @@ module sps_ptp_clock_tod
   // ToD of the next cycle
   // ===========================================================================
 
-  ptp_tod_t               next_q;
-  logic     [EPOCH_W-1:0] epoch_next_q;
-  logic                   second_next_q;
-  logic                   jump_next_q;
-  logic     [   FRAC_W:0] count_frac;
-  ns_sum_t                count_ns;
-  logic     [  SEC_W-1:0] count_sec_0;
-  logic     [  SEC_W-1:0] count_sec_1;
-  ptp_tod_t               next_d;
+  ptp_tod_t                next_q;
+  logic     [ EPOCH_W-1:0] epoch_next_q;
+  logic                    second_next_q;
+  logic                    jump_next_q;
+  logic     [    FRAC_W:0] count_frac;
+  ns_sum_t                 count_ns;
+  logic     [   SEC_W-1:0] count_sec_0;
+  logic     [   SEC_W-1:0] count_sec_1;
+  logic     [    FRAC_W:0] stepped_frac;
+  logic     [NS_SUM_W-1:0] stepped_sum;
+  logic                    stepped_roll;
+  logic                    opens_second;
+  ptp_tod_t                next_d;
 
   always_comb begin
-    count_frac  = {1'b0, next_q.frac} + {1'b0, add_q.frac};
-    count_ns    = ns_add(next_q.ns, add_q.ns, count_frac[FRAC_W]);
+    count_frac = {1'b0, next_q.frac} + {1'b0, add_q.frac};
+    count_ns = ns_add(next_q.ns, add_q.ns, count_frac[FRAC_W]);
     count_sec_0 = next_q.sec + add_q.sec;
     count_sec_1 = next_q.sec + add_q.sec + SEC_W'(1);
+
+    // The increment opens a second when the ToD carries once more than the
+    // ToD plus the step alone
+    stepped_frac = {1'b0, next_q.frac} + {1'b0, add_step_frac_q};
+    stepped_sum = NS_SUM_W'(next_q.ns) + NS_SUM_W'(add_step_ns_q) + NS_SUM_W'(stepped_frac[FRAC_W]);
+    stepped_roll = stepped_sum >= NS_WRAP;
+    if (add_inc_roll_q) begin
+      opens_second = count_ns.roll || !stepped_roll;
+    end else begin
+      opens_second = count_ns.roll && !stepped_roll;
+    end
     if (add_set_q) begin
       next_d = add_q;
     end else begin
@@ -156,7 +187,7 @@ module sps_ptp_clock_tod
       jump_next_q   <= 1'b0;
     end else begin
       next_q        <= next_d;
-      second_next_q <= count_ns.roll && !add_jump_q;
+      second_next_q <= opens_second && !add_set_q;
       jump_next_q   <= add_jump_q;
       if (add_jump_q) begin
         epoch_next_q <= add_epoch_q;

@@ -290,9 +290,16 @@ class ClockRef:
         if records:
             self.records[k + RECORD_DELAY] = records
 
-        # PPS from a second opened by the increment alone
-        applied = k in self.jumps
-        opens_second = not applied and tod_fields(tod_next)[0] != tod_fields(self.tod)[0]
+        # PPS when the increment carries the ToD, after any step, into a new second
+        jump = self.jumps.get(k)
+        applied = jump is not None
+        if jump is None:
+            base = self.tod
+        elif jump[0]:
+            base = None
+        else:
+            base = (self.tod + jump[1]) % TOD_MOD
+        opens_second = base is not None and tod_fields(tod_next)[0] != tod_fields(base)[0]
         if opens_second:
             self.pps_left = cfg.pps_width
         else:

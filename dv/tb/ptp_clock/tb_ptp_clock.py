@@ -10,7 +10,7 @@ from fractions import Fraction
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from clock_ref import (CMD_FREQ, CMD_SET, CMD_SNAPSHOT, CMD_STEP, FRAC_ONE, FREQ_LIMIT, INC_MAX,
                        JUMP_APPLY, NOMINAL_INC_RESET, NS_PER_SEC, SEC_MOD, SECOND, SYS_MOD, ClockCfg,
@@ -131,6 +131,10 @@ class ClockBench:
         dut.rst_ni.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk_i)
+        # Released at the falling edge, because a release in the time step of
+        # the rising edge races the disable condition of the properties, and
+        # the second simulator then checks the last edge of a one-edge reset.
+        await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         self.ref.reset()
 
@@ -431,6 +435,87 @@ async def test_pps(dut):
                 await bench.command(CMD_STEP, *step_to(bench, tod_value(sec + 2, NS_PER_SEC - 1, 0)))
             await bench.run(rng.randint(10, 700))
     assert bench.seen["pps"] >= 12
+
+
+def tod_at_apply(bench):
+    """ToD of the cycle in which a step given in this cycle is applied."""
+    ref = bench.ref
+    tod = ref.tod
+    for cycle in range(ref.cycle, ref.cycle + JUMP_APPLY):
+        jump = ref.jumps.get(cycle)
+        if jump is None:
+            tod += ref.inc[cycle]
+        elif jump[0]:
+            tod = jump[1]
+        else:
+            tod += ref.inc[cycle] + jump[1]
+    return tod
+
+
+async def step_at(bench, before, step):
+    """A STEP by step (2^-32 ns) applied in the cycle whose ToD is before."""
+    for _ in range(64):
+        if tod_at_apply(bench) == before:
+            await bench.command(CMD_STEP, *split_step(step))
+            return
+        await bench.cycle()
+    raise AssertionError(f"ToD {tod_fields(before)} not met")
+
+
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
+async def test_pps_after_small_steps(dut):
+    """Q8: a step applied in c - 1 makes an edge in c when the increment alone carries ToD(c - 1) + step into a new second."""
+    bench = ClockBench(dut, 25)
+    await bench.start(Inputs(cfg=ClockCfg(pps_width=3)))
+    await bench.run(4)
+    inc = NOMINAL_INC_RESET
+    ns = FRAC_ONE
+    cases = [
+        # ToD in the cycle the step is applied, step, edge at the next second
+        (NS_PER_SEC * ns - ns, -ns, True),
+        (NS_PER_SEC * ns - ns, ns // 2, True),
+        (NS_PER_SEC * ns - inc, inc // 2, True),
+        (NS_PER_SEC * ns - inc - ns, -ns, False),
+        (NS_PER_SEC * ns - 10 * ns, 20 * ns, False),
+        (NS_PER_SEC * ns - ns, -(NS_PER_SEC - 10) * ns, False),
+        (NS_PER_SEC * ns - ns, 3 * SECOND - ns // 4, True),
+    ]
+    for index, (ns_before, step, edge) in enumerate(cases):
+        sec = 1_000 + index * 10
+        before = sec * SECOND + ns_before
+        await bench.set_time(before - 40 * inc)
+        await bench.run(4)
+        seen = bench.seen["pps"]
+        await step_at(bench, before, step)
+        for _ in range(JUMP_APPLY + 1):
+            await bench.cycle()
+        assert bench.seen["pps"] - seen == int(edge), f"case {index}: PPS edges {bench.seen['pps'] - seen}"
+        await bench.run(8)
+
+
+@cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
+async def test_perout_disarmed_while_arming(dut):
+    """Q5: a step that reaches the clock in the cycle after an ARM disarms the output and sets PEROUT_DISARMED."""
+    bench = ClockBench(dut, 26)
+    await bench.start(Inputs(cfg=ClockCfg(servo_enable=1)))
+    await bench.set_time(tod_value(60, 0, 0))
+    await bench.run(6)
+    for use_servo in (False, True):
+        start = int(tod_ns(bench.ref.tod)) + 5_000
+        await arm(bench, start, 1_000, 0, 1, 2)
+        assert bench.ref.arming and not bench.ref.armed
+        inputs = bench.idle()
+        if use_servo:
+            inputs.servo_step = (0, 100, 0, bench.ref.accepted_epoch)
+        else:
+            inputs.sw_cmd = (CMD_STEP, 0, 100, 0, 0)
+        await bench.cycle(inputs)
+        assert bench.ref.events[4] == 1, "PEROUT_DISARMED not expected"
+        await bench.cycle()
+        assert not bench.ref.armed
+        fired = bench.seen["fired"]
+        await bench.run(4_000)
+        assert bench.seen["fired"] == fired
 
 
 @cocotb.test(timeout_time=WATCHDOG_PS, timeout_unit="ps")
