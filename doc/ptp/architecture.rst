@@ -189,7 +189,9 @@ PTP times as signed seconds and nanoseconds, folds near seconds into the
 nanoseconds by adding one of a few constant multiples of 10^9, and
 subtracts the corrections in 32-bit halves over two stages. The last sync sample is read and written at the end of
 the pipeline, and a clear travels down it with the pairs, so each pair sees
-the last sync sample that the pairs before it left.
+the last sync sample that the pairs before it left. A clear also cancels
+the pairs already in the pipeline, so no sample of the old parent reaches
+the servo after it.
 
 The servo takes at most one sample per 64 cycles and processes it in 11
 cycles on a fixed schedule. The offset and its negation are formed in
@@ -198,12 +200,16 @@ decision of the state machine falls in the fourth cycle, so a step leaves in
 the fifth. Each PI product of a 16-bit gain and the 64-bit offset is formed
 from four 16 × 16 partial products, one per cycle, and the shifted terms are
 clamped to 27 bits before the subtraction, which keeps the saturation exact.
-Clears, enables and disables wait until the servo is idle, so no sample is
-processed with a state changed under it. The holdover test compares the
+The take latches the servo's configuration, so a register write never
+acts on part of a sample. Clears, enables and disables wait until the servo
+is idle, so no sample is processed with a state changed under it, and a
+sample whose processing saw ENABLE clear sends no result. The holdover test compares the
 system time of three cycles before with the time of the last sync sample,
 split in two 32-bit halves. Each result carries the epoch of its sample, and
 the clock compares it with the epoch that counts every SET and STEP already
-accepted, so a step or write in between drops it.
+accepted, so a step or write in between drops it. In HOLDOVER the servo
+sends the integral term again after each epoch change, because such a drop
+would otherwise leave the last PI word in the clock.
 
 7 Registers
 ===========

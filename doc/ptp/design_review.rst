@@ -142,8 +142,12 @@ finding.
        or STEP with command cycle c + 1 or c + 3 does the same, although the
        update carries no phase.
      - Medium
-     - Open
-     - None yet
+     - The servo sends f = i again in every cycle in which it is HOLDOVER
+       and idle and the epoch has changed, so after the last SET or STEP the
+       clock holds W = i (Section 12.7).
+     - Servo testbench: holdover_refresh_after_step. The clock's drop of the
+       first update needs the clock's command latency, so no unit test shows
+       it
    * - Q2
      - Software moves the parent from A (path 0.3 µs) to B (path 2.5 µs, in
        time with A) and writes PARENT_PORT last, with command cycle k. A
@@ -159,8 +163,11 @@ finding.
        remove. Every message that leaves the port in k − 9 to k − 1 gives a
        sample that outlives the clear in this way.
      - Medium
-     - Open
-     - None yet
+     - A clear discards every pair in the matcher's pipeline. No sample of a
+       message that reached the matcher before the clear leaves it, and such
+       pairs are not counted as samples (Section 11.1).
+     - Matcher testbench: clear_discards_pipeline. Matcher proof, properties
+       a_match_sync_pair and a_match_sync_given with the clear
    * - Q3
      - The holdover timeout is first met in cycle c. HOLDOVER starts only in
        c + 4, but the servo counts as idle in c + 1 to c + 3, and the
@@ -173,8 +180,11 @@ finding.
        parent's first sample moves the servo from HOLDOVER to LOCKING, which
        skips the step on the first filtered offset.
      - Low
-     - Open
-     - None yet
+     - Closed by a stated rule, because the servo already behaves this way.
+       The check of cycle h uses S(h − 3) and runs only while the servo is
+       idle, so a sample taken in c to c + 2 keeps its state and a sample
+       taken in c + 3 follows HOLDOVER (Sections 12.7 and 13).
+     - Servo testbench: holdover_take_near_timeout
    * - Q4
      - A sample is taken in cycle t, so its frequency update reaches the
        clock in t + 11. Software clears SERVO_CTRL.ENABLE with command cycle
@@ -187,8 +197,11 @@ finding.
        the enable loads i with the word that software wrote. This is the
        late PI result of P4, let through by the re-enable.
      - Low
-     - Open
-     - None yet
+     - The servo withholds the results of a sample when ENABLE is clear in
+       any cycle of its processing before they are due, even if ENABLE is
+       set again (Section 12.8).
+     - Servo testbench: reenable_during_processing, disable_during_update.
+       Servo proof, property a_servo_result_valids
    * - Q5
      - Software writes PEROUT_CTRL with ARM set and command cycle k − 1, so
        ARMED is set from k + 1, and a servo step reaches the clock in k. The
@@ -199,8 +212,10 @@ finding.
        PEROUT_DISARMED waits without end. The rule that an ARM wins covers
        only an ARM in the same command cycle, so this outcome is not given.
      - Low
-     - Open
-     - None yet
+     - Closed by a stated rule, because the clock already sets
+       PEROUT_DISARMED for an output that is still being armed. The rule
+       names an ARM of the previous command cycle (Section 7.6).
+     - Clock testbench: test_perout_disarmed_while_arming
    * - Q6
      - A sample with an offset of +1 µs is taken in cycle t, and software
        lowers SERVO_KP from 25,655 to 2,566 with command cycle t + 5, as
@@ -212,8 +227,10 @@ finding.
        registered copies change between the four partial products, so the
        model cannot match the frequency word sample for sample.
      - Low
-     - Open
-     - None yet
+     - The servo latches its configuration in the take cycle, and a sample
+       uses the values of that cycle throughout its processing
+       (Section 12.2).
+     - Servo testbench: configuration_at_take
    * - Q7
      - The servo is LOCKED, and software writes SERVO_CTRL with ENABLE and
        STEP_IN_LOCK set to allow steps in lock. The datasheet says that
@@ -224,8 +241,10 @@ finding.
        a different state, filter and integral, and the datasheet does not
        choose.
      - Low
-     - Open
-     - None yet
+     - Closed by a stated rule, because ENABLE acts as a level. Setting
+       ENABLE means a change from 0 to 1, and a write of 1 over 1 has no
+       effect (Section 12.8).
+     - Servo testbench: enable_written_over_enable
    * - Q8
      - ToD(c − 1) is s seconds and 999,999,999.0 ns, and a servo step of
        −1 ns is applied in cycle c − 1, so ToD(c) is s + 1 seconds and
@@ -234,5 +253,9 @@ finding.
        c − 1, so second s + 1 gets no PPS pulse. The stated intent is that
        only a SET or STEP that crosses a second makes no edge.
      - Low
-     - Open
-     - None yet
+     - The PPS edge is made when the increment alone carries
+       ToD(c − 1) + step into a new second, which is when the ns and fraction
+       of ToD(c) are below inc(c − 1). A SET makes no edge (Section 7.5).
+     - Clock testbench: test_pps_after_small_steps, test_pps,
+       test_rollover_with_steps, with the PPS properties of the clock's
+       assertions

@@ -837,12 +837,21 @@ bits inside avoids the 2.4 ppm error that a 48.16 counter would make at
 7.5 PPS
 -------
 
-``pps_o`` rises in each cycle c in which the ToD's own increment has carried
-into the seconds, that is when ToD(c) has a larger second than ToD(c − 1)
-and no SET or STEP was applied in cycle c − 1. It stays high for PPS_WIDTH
-cycles, c to c + PPS_WIDTH − 1. A SET or STEP that crosses a second makes no
-edge. A PPS_WIDTH of 0 makes no pulse. The reset value, 48,000 cycles, is
-100 µs.
+``pps_o`` rises in each cycle c in which the increment of cycle c − 1
+carries the ToD into a new second. Without a SET or STEP in cycle c − 1,
+that is when ToD(c) has a larger second than ToD(c − 1). When a STEP is
+applied in cycle c − 1, the edge is made when ToD(c − 1) + step and
+ToD(c) = ToD(c − 1) + step + inc(c − 1) lie in different seconds. In both
+cases the edge is made exactly when the nanoseconds and fraction of ToD(c)
+are below inc(c − 1). A SET applied in cycle c − 1 makes no edge.
+
+A STEP that crosses a second therefore makes no edge for that second, and a
+STEP that leaves the ToD just short of a second lets the increment open it.
+For example, with ToD(c − 1) at s seconds and 999,999,999.0 ns and a step of
+−1 ns, ToD(c) is s + 1 seconds and 0.083 ns, and ``pps_o`` rises in cycle c.
+
+The pulse stays high for PPS_WIDTH cycles, c to c + PPS_WIDTH − 1. A
+PPS_WIDTH of 0 makes no pulse. The reset value, 48,000 cycles, is 100 µs.
 
 7.6 Periodic output
 -------------------
@@ -876,8 +885,9 @@ PEROUT_WIDTH of 0 makes no pulse, but the output still fires.
 A write with DISARM set, with command cycle k, clears ARMED, and no firing
 occurs for ToD(c) with c ≥ k + 2. A SET or STEP, from software or from the
 servo, that reaches the clock in cycle k disarms the output the same way,
-because the target may then lie far in the past or the future, and sets
-PEROUT_DISARMED when the output was armed. A pulse already under way
+because the target may then lie far in the past or the future. It sets
+PEROUT_DISARMED when ARMED is set in cycle k or an ARM had command cycle
+k − 1, so every arm that the SET or STEP ends is reported. A pulse already under way
 completes its width. Software re-arms the output. An ARM in the same command
 cycle as a SET or STEP wins, and the output then fires only against the
 stepped ToD.
@@ -1136,6 +1146,14 @@ registers clears the matcher and the delay filter (Section 12.8). A write
 with command cycle k applies to the messages that leave the ports in cycle k
 or later, and its clear comes before them.
 
+The clear reaches the matcher in cycle m = k + 1 and also discards every
+pair still in its pipeline. A message that reached the matcher in cycles
+m − 9 to m − 1 gives no sample and is not counted in SYNC_SAMPLES or
+DELAY_SAMPLES, and a Delay_Resp that reached it in cycles m − 6 to m − 1 is
+not counted in DELAY_RESP_NO_SYNC. No sample leaves the matcher in cycles m
+to m + 8, so no sample of the old parent reaches the servo after the clear.
+The other counts of those messages are kept.
+
 A message reaches the matcher in the cycle after it leaves its port, so in
 each cycle the matcher takes at most one receive message of the slave port
 (Sync, Follow_Up or Delay_Resp) and at most one transmitted Delay_Req of the
@@ -1274,6 +1292,15 @@ and a sample whose epoch differs from E(t) is dropped at the take and
 counted the same way. While ENABLE is clear the servo discards the samples
 that arrive, without a count.
 
+A sample taken in cycle t is processed with the values that SERVO_KP,
+SERVO_KI, GAIN_SHIFT, FILTER_SHIFT, STEP_THRESHOLD, LOCK_THRESHOLD,
+UNLOCK_THRESHOLD, OUTLIER_THRESHOLD, LOCK_COUNT, STEP_IN_LOCK, INITIAL_DELAY
+and FREQ_MAX hold in cycle t, which are those written with a command cycle
+of t or earlier. A write with a later command cycle acts from the next
+sample on. HOLDOVER_TIMEOUT is read by each holdover check (Section 12.7),
+and the clamp of i at an enable uses FREQ_MAX of the cycle before the
+enable is applied.
+
 12.3 Delay samples
 ------------------
 
@@ -1372,16 +1399,34 @@ for that sample.
 12.7 Holdover
 -------------
 
-In LOCKING or LOCKED, when
+The servo checks the holdover timeout in every cycle h in which it is idle,
+after the clear, enable or disable applied in h and before the take of h.
+The check uses ``sys_time_o`` of cycle h − 3, written S(h − 3). In LOCKING
+or LOCKED, when
 
-    (sys_time_o − last_sync_time) mod 2^64 ≥ HOLDOVER_TIMEOUT × 2^26
+    (S(h − 3) − last_sync_time) mod 2^64 ≥ HOLDOVER_TIMEOUT × 2^26
 
-the state becomes HOLDOVER and the servo sends a frequency update with
-f = i. The comparison is modular, so it holds across the wrap of the system
-time. When ``sys_time_o`` of cycle c first meets the condition, the state is
-HOLDOVER from cycle c + 4, and the update reaches the clock in cycle c + 4
-with the epoch E(c + 4). The servo enters HOLDOVER only while it is idle. In HOLDOVER nothing else changes the frequency
-word until the next sync sample, which returns the servo to LOCKING.
+the state is HOLDOVER from cycle h + 1, and the servo sends a frequency
+update with f = i, which reaches the clock in cycle h + 1 with the epoch
+E(h + 1). The comparison is modular, so it holds across the wrap of the
+system time.
+
+When S(c) is the first system time that meets the timeout, the check of
+cycle c + 3 is the first that can fire. A sync sample taken in cycle c, c + 1
+or c + 2 is still in processing in cycle c + 3, so that check is not made.
+The sample is processed in the state it found and sets last_sync_time, and
+no HOLDOVER follows. A sample taken in cycle c + 3 finds the servo entering
+HOLDOVER, so f = i is sent and the sample then returns the servo to
+LOCKING. A clear or disable applied in cycle c + 3 or earlier leaves a
+state in which the check does not fire.
+
+The clock drops the update when a SET or STEP reached it before the update
+and is applied after it (Section 12.9). To restore W = i, in every cycle h
+in which the servo is HOLDOVER and idle and E(h) differs from E(h − 1), the
+servo sends f = i again, and it reaches the clock in cycle h + 1 with the
+epoch E(h + 1). After the last SET or STEP of a run the clock therefore
+holds W = i. In HOLDOVER nothing else changes the frequency word until the
+next sync sample, which returns the servo to LOCKING.
 
 12.8 Clear, enable and disable
 ------------------------------
@@ -1394,13 +1439,22 @@ lock_run = beyond_run = 0. Unless the servo is DISABLED, its state becomes
 UNLOCKED. The integral term i is kept. The clear reaches the servo in the
 cycle after the command cycle of the write.
 
-Clearing SERVO_CTRL.ENABLE sets the state DISABLED. Setting ENABLE sets the
-state UNLOCKED, clears the filter, loads i with the clock's current frequency
-word W (the one software wrote) clamped to [−M, M], and sets
-lock_run = beyond_run = 0. A clear, enable or disable that arrives while a
-sample is in processing waits until the processing ends, and the sample
-finishes normally. The clock drops the results of a sample that finishes
-after ENABLE has been cleared.
+Clearing SERVO_CTRL.ENABLE sets the state DISABLED. Setting ENABLE, a
+change from 0 to 1, sets the state UNLOCKED, clears the filter, loads i with
+the clock's current frequency word W (the one software wrote) clamped to
+[−M, M], and sets lock_run = beyond_run = 0. A write of ENABLE = 1 while
+ENABLE is set, such as one that changes STEP_IN_LOCK, leaves the state, the
+filter and i unchanged.
+
+A clear, enable or disable that arrives while a sample is in processing
+waits until the processing ends, and the sample finishes normally, with its
+state, filter, i and f. Its results are withheld when ENABLE is clear in
+any cycle of the processing before they are due, even if ENABLE is set
+again in time. For a sample taken in cycle t, the step is withheld when
+ENABLE is clear in any cycle from t + 1 to t + 4, and the frequency update
+when it is clear in any cycle from t + 1 to t + 10. A withheld result is
+not counted. A result that reaches the clock in a cycle in which ENABLE is
+clear is dropped there (Section 12.9).
 
 12.9 Results at the clock
 -------------------------
@@ -1463,8 +1517,9 @@ or resource, or states that their order is free.
    * - A step or write and a timestamp in the same cycle
      - The timestamp uses the ToD and the epoch before the step. From the next
        cycle on, timestamps carry the new ToD and epoch.
-   * - A step or write and a PPS carry in the same cycle
-     - No PPS edge is made for that cycle's carry.
+   * - A SET or STEP and a PPS carry in the same cycle
+     - A SET makes no edge. After a STEP the edge is made when the increment
+       alone carries ToD + step into a new second (Section 7.5).
    * - A Delay_Resp and a Delay_Req of the slave port in the same cycle
      - The Delay_Resp is matched against the waiting Delay_Req first, and the
        new Delay_Req then replaces it.
@@ -1477,15 +1532,28 @@ or resource, or states that their order is free.
        command cycle
      - The clear acts first, and those messages are judged against the new
        configuration.
+   * - A write that clears the matcher and pairs in the matcher's pipeline
+     - The pairs are discarded, and no sample of them reaches the servo
+       (Section 11.1).
    * - A new sample while one waits in the servo
      - The newer one replaces the waiting one, counted in SAMPLE_REPLACED,
        unless the waiting one is taken in that cycle.
    * - A clear, enable or disable while a sample is in processing
      - Applied when the processing ends. The sample finishes with the state
-       before it.
-   * - The holdover timeout and the take of a sync sample in the same cycle
-     - The servo enters HOLDOVER and sends f = i, and the sample then returns
-       it to LOCKING.
+       before it. After a disable its results are withheld (Section 12.8).
+   * - A write of the servo configuration while a sample is in processing
+     - The sample keeps the values of its take cycle, and the write acts from
+       the next sample (Section 12.2).
+   * - A write of ENABLE = 1 while ENABLE is set
+     - No effect on the state, the filter or i.
+   * - The holdover timeout, first met by S(c), and the take of a sync sample
+       in cycle c to c + 3
+     - A sample taken in c to c + 2 is processed in the state it found, and
+       no HOLDOVER follows. A sample taken in c + 3 finds the servo entering
+       HOLDOVER, so f = i is sent and the sample then returns it to LOCKING.
+   * - A SET or STEP and the holdover update in flight
+     - The clock drops the update when the SET or STEP reached it first. The
+       epoch change makes the servo send f = i again (Section 12.7).
    * - Records of several sources in the same cycle
      - All enter their source queues. Their order in the record queue is
        free, and the order of each source is kept.
@@ -1494,8 +1562,9 @@ or resource, or states that their order is free.
      - Either outcome is allowed. The read returns the record or VALID clear.
    * - The periodic output and a SET or STEP
      - The output is disarmed before the new ToD takes effect (Section 7.6)
-       and PEROUT_DISARMED is set. A pulse already under way completes its
-       width. An ARM in the same command cycle as the SET or STEP wins.
+       and PEROUT_DISARMED is set, also for an ARM of the previous command
+       cycle that has not yet set ARMED. A pulse already under way completes
+       its width. An ARM in the same command cycle as the SET or STEP wins.
    * - ARM and DISARM in one write of PEROUT_CTRL
      - Refused with SLVERR.
    * - A write to a counter and an event of it in the same cycle
