@@ -38,6 +38,7 @@ dv/tb/merge        sps_merge with slot manager    Shared model's merge and desig
 dv/tb/playout      sps_playout                    Unit reference
 dv/tb/time_map     sps_time_map                   Python fractions
 dv/tb/shaper       sps_shaper, sps_pqueue         Cycle model of the shaper, heap reference
+dv/tb/shaper       sps_shaper in a rate harness   Exact schedule in integers, outside CI
 dv/tb/egress       sps_egress                     scapy rebuild of each rewritten frame
 dv/tb/regs         sps_regs, sps_stats            Register and counter reference
 dv/model/tests     the model itself               Hand-worked cases, delay bound, Policy 2
@@ -61,8 +62,9 @@ GCRA(X,0) and GCRA(T,tau) at the flow's  Scoreboard at every departure, and at t
 fixed-point values                       port in runs without late launches            long_run_rate, cycle cases)
 At most one packet of a flow in the      Shaper cycle model                            tb_shaper_places
 scheduler
-Class I first, earliest due date first,  Scoreboard against the model's EDD queue      test_scheduling; shaper cycle cases
-equal due dates in entry order                                                         equal_due_dates, class_one_first
+Class I first, earliest due date first,  Scoreboard against the model's EDD queue;     test_scheduling, test_full_scale; shaper
+equal due dates in entry order           equal due dates of packets released together  cycle cases equal_due_dates,
+                                         counted, not compared (Section 12.3)          class_one_first, same_release_time
 No slot read before its write; no flow   Memory monitor (dv/tb/top/monitor.py) on      Formal: buffer writer, slot manager
 outside its ring                         every AXI handshake                           
 ======================================== ============================================= ==========================================
@@ -102,7 +104,8 @@ Time map                              11.1      test_time_map (test_day_of_media
 Storage, discards, release, gap skip  11.2-11.3 test_playout (all), test_merge_cases.gap_filled_by_lagging_leg,
                                                 test_review_cases.stored_after_overdue_release
 Regulator, entry, delta               12.1      tb_shaper first_packet_delta, idle_flow_delta; cycle delta_case_tie_break
-Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed;
+Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed,
+                                                same_release_time; test_full_scale.full_scale_run (512 flows);
                                                 test_scheduling.edd_order_under_congestion (top level)
 Shaper timing                         12.5      tb_shaper_cycle (all cases, cycle for cycle)
 Rewrite and checksums                 13.2      test_egress test_rewrite_random, test_checksum_carries; every top-level capture
@@ -118,14 +121,16 @@ Concurrent requests                   16        merge copies_in_consecutive_cycl
                                                 test_datapath.same_cycle_copies, tb_regs bus_ordering, counters_racing
 Registers, access and write strobes   4         test_registers (all, write_strobe_rules among them), tb_regs register_access,
                                                 dv/tests/test_reg_header.py
-Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear
+Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear,
+                                                test_full_scale.full_scale_run (every counter of the legs and 512 flows)
 Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames
 Writes outstanding and write stalls   7.3, 18   test_performance.writes_outstanding, awready_stall_copies,
                                                 awready_stall_new_packets, bresp_stall_new_packets
 Single flow at 32 Mpps                18        test_performance.single_flow_rate
 Extraction and lookup rates           18        tb_shaper extraction_rate, test_flow_lookup test_lookup_rate
 System time and its wrap              2.3       test_datapath.system_time_wrap, tb_shaper time_wrap_and_idle
-Long-run rate of the 14.32 rates      12.2      cycle long_run_rate against the exact schedule in fractions
+Long-run rate of the 14.32 rates      12.2      cycle long_run_rate against the exact schedule in fractions; proof of
+                                                sps_regulator_pipe (TDT exact); ``make test-rate-long`` (200 ms)
 Delay bound and Policy 2 admission    12.4      dv/model/tests/test_model_gcra_bound.py, tb_shaper reference_setup
 ===================================== ========= ===============================================================
 
@@ -141,6 +146,7 @@ Sequence wrap with the legs on opposite sides of it    test_datapath.sequence_wr
 One leg silent, then returning at maximum skew         test_datapath.silent_leg_returns_at_maximum_skew, merge silent_leg_returns
 The same sequence number on both legs in one cycle     test_datapath.same_cycle_copies, merge copies_in_consecutive_cycles
 Equal due dates                                        test_scheduling, tb_shaper equal_due_dates, cycle equal_due_dates
+Packets of several flows with one release time         cycle same_release_time
 Eligible time equal to arrival (the delta case)        cycle delta_case_tie_break, tb_shaper first_packet_delta
 A flow deleted while its slots hold packets, under     test_errors.flow_deleted_under_write_stall
 DRAM backpressure
@@ -160,7 +166,15 @@ and the next resync restarts it, and by resync_stands_while_a_packet_is_held,
 in which a resync beyond the window stands while a packet is stored and a
 later one restarts the flow. The model's own tests hold the same two cases at
 the merge and at the block. U5 is stated in the specification and has no
-test.
+test. Y1 is covered by the cycle case same_release_time, which shows the
+entry orders that Section 12.3 leaves free, and by equal_due_dates, which
+checks entry order among equal due dates against release order. At the top
+level the scoreboard compares entry order only between packets whose entries
+in the model lie at least 50 ns apart, the spread of the block's entry lag,
+and counts the pairs of equal due dates released together without comparing
+them. Both top-level checks that compare order met only such pairs: the 31
+pairs of test_scheduling that the check had compared by flow number were all
+released together.
 
 7 Proofs
 ========
@@ -185,7 +199,27 @@ sps_buffer_writer    WRITTEN, AW and W in decision order, one per          Bound
                      decision, leg space and credits returned once
 sps_counter_bank     No increment lost or counted twice across reads and   Bounded, depth 14
                      clears
+sps_regulator_pipe   Each departure writes TDT = max{ADT, TDT} + L x       Complete (8-step
+                     RATE_T with all 32 fraction bits, from the TDT last   induction), at 2 and
+                     written for its flow; the first entry writes TDT =    4 flows
+                     ET; nothing else writes TDT; the memory holds each
+                     flow's TDT
 ==================== ===================================================== =====================
+
+The proof of sps_regulator_pipe (``make formal``, tasks tdt_prove and
+tdt4_prove) assumes what the shaper around the pipeline guarantees: the
+departures of one flow at least five cycles apart (the scheduler extracts a
+flow at most once in 15 cycles) and no departure of a flow behind its first
+entry (a first entry needs the flow out of the scheduler). The bound
+sps_regulator_pipe_sva.sv checks both as assertions in every shaper run,
+with the properties. The period is the departure's L x RATE_T as the
+scheduler returns it, carried from the release stage's multiplier in
+PROD_W = 58 bits with its 32 fraction bits. With the recursion exact, the
+long-run rate of an uncontended flow is 1/RATE_T exactly, and what is left
+to measure is the departure band. ``make test-rate-long`` runs one flow at
+100 Gb/s for 200 ms of simulated time in sps_shaper_rate_tb, which drives
+the shaper from the simulator, so that its band and drift resolve 0.01 ppm.
+The cycle testbench's run of the same check spans 20 µs at that rate.
 
 8 Cover points
 ===============
