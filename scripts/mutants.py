@@ -44,7 +44,27 @@ UNITS = {
     "shaper": "dv/tb/shaper",
     "egress": "dv/tb/egress",
     "regs": "dv/tb/regs",
+    "ptp_clock": "dv/tb/ptp_clock",
+    "ptp_ports": "dv/tb/ptp_tx",
+    "ptp_records": "dv/tb/ptp_regs",
+    "ptp_match": "dv/tb/ptp_match",
+    "ptp_servo": "dv/tb/ptp_servo",
 }
+
+# The PTP core's units share one folder, so they are named by their files
+UNIT_FILES = {
+    "ptp_clock": ["sps_ptp_clock.sv", "sps_ptp_clock_tod.sv", "sps_ptp_perout.sv",
+                  "sps_ptp_events.sv"],
+    "ptp_ports": ["sps_ptp_rx_port.sv", "sps_ptp_tx_port.sv", "sps_ptp_parse.sv",
+                  "sps_ptp_stamp.sv", "sps_ptp_tx_pipe.sv"],
+    "ptp_records": ["sps_ptp_records.sv", "sps_ptp_regs.sv", "sps_ptp_counters.sv"],
+    "ptp_match": ["sps_ptp_match.sv"],
+    "ptp_servo": ["sps_ptp_servo.sv", "sps_ptp_servo_mul.sv", "sps_ptp_servo_pi.sv",
+                  "sps_ptp_servo_step.sv"],
+}
+
+# Each block elaborates from its own top and file list
+BLOCKS = [("rtl/ptp/", "sps_ptp_top", "rtl/sps_ptp_top.f"), ("rtl/", "sps_top", "rtl/sps_top.f")]
 
 # Files with a testbench of their own besides their unit's
 TESTS = {
@@ -82,7 +102,7 @@ SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|logic|input|ou
 def candidate_lines(unit):
     """Lines of a unit's RTL to which an operator applies."""
     lines = []
-    for path in sorted((ROOT / "rtl" / unit_dir(unit)).glob("*.sv")):
+    for path in unit_files(unit):
         if path.name.endswith("_pkg.sv"):
             continue
         checks = 0
@@ -101,8 +121,10 @@ def candidate_lines(unit):
     return lines
 
 
-def unit_dir(unit):
-    return unit
+def unit_files(unit):
+    if unit in UNIT_FILES:
+        return [ROOT / "rtl" / "ptp" / name for name in UNIT_FILES[unit]]
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
 
 
 def fault_of(text):
@@ -205,11 +227,13 @@ def apply(row, copy):
     return index + 1
 
 
-def builds(copy):
+def builds(copy, row):
     """The mutated design still elaborates."""
+    top, file_list = next((top, file_list) for prefix, top, file_list in BLOCKS
+                          if row["file"].startswith(prefix))
     result = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "--top-module", "sps_top", "-F", "rtl/sps_top.f"],
+         "--top-module", top, "-F", file_list],
         cwd=copy, capture_output=True, text=True)
     return result.returncode == 0
 
@@ -253,7 +277,7 @@ def run_copy(row, timeout):
     line = apply(row, copy)
     if line is None:
         return "line gone", None
-    if not builds(copy):
+    if not builds(copy, row):
         return "no build", line
     targets, environment = test_command(row)
     try:
