@@ -29,6 +29,10 @@ ARMED_FROM = 2          # ARM and DISARM visible in ARMED from k + 2
 FIRE_FROM = 3           # an ARM fires from k + 3
 DISARM_FROM = 2         # no firing from k + 2 after a DISARM or a step
 
+# Order of the clock actions of one cycle: an ARM of k - 1 loads before a disarm
+# of k can end it, and an ARM of k sets ARMED after that disarm
+BEGIN_ORDER = {"arm": 0, "disarm": 1, "step_disarm": 1, "armed": 2, "snapshot": 3}
+
 # External events
 EXT_INPUTS = 2
 EXT_SYNC_CYCLES = 2     # an input rising in c_in is an event in c_in + 2
@@ -168,8 +172,8 @@ class Clock:
         self.cycle = first_cycle
         self.first_cycle = first_cycle
         self.tod = Tod()
-        self.previous_sec = None
-        self.stepped_last = False
+        self.previous_increment = None
+        self.set_last = False
         self.sys = 0
         self.nominal = NOMINAL_INC_RESET
         self.word = 0
@@ -185,6 +189,8 @@ class Clock:
         self.snapshot = (Tod(), 0)
         self.armed_view = defaultdict(lambda: None)
         self.armed_flag = False
+        self.armed_at = {}
+        self.arm_cycles = set()
         self.ext_enable = 0
         self.ext_correction = [0, 0]
         self.ext_levels = []
@@ -200,7 +206,7 @@ class Clock:
         or "snapshot"."""
         if kind in ("set", "step"):
             self.end_actions[k + STEP_APPLY].append((kind, value))
-            self.begin_actions[k + DISARM_FROM].append(("disarm", True))
+            self.begin_actions[k + DISARM_FROM].append(("step_disarm", k))
         elif kind == "freq":
             self.end_actions[k + INC_APPLY - 1].append(("word", value))
         elif kind == "snapshot":
@@ -213,6 +219,7 @@ class Clock:
         self.end_actions[k + CONFIG_APPLY - 1].append(("freq_max", value))
 
     def arm(self, k, config):
+        self.arm_cycles.add(k)
         self.begin_actions[k + ARMED_FROM].append(("armed", None))
         self.begin_actions[k + FIRE_FROM].append(("arm", config))
 
@@ -255,12 +262,14 @@ class Clock:
         """Decisions taken from ToD(c): PPS edge, periodic firing, external events."""
         events = ClockEvents()
         c = self.cycle
-        for kind, value in self.begin_actions.pop(c, []):
+        for kind, value in sorted(self.begin_actions.pop(c, []), key=lambda action: BEGIN_ORDER[action[0]]):
             self._apply_begin(kind, value, events)
+        self.armed_at[c] = self.armed_flag
+        self.armed_at.pop(c - DISARM_FROM - 1, None)
+        self.arm_cycles.discard(c - FIRE_FROM - 1)
 
         # PPS
-        if (self.previous_sec is not None and self.tod.sec != self.previous_sec
-                and not self.stepped_last and self.pps_width > 0):
+        if self.pps_edge() and self.pps_width > 0:
             self.pps_until = c + self.pps_width
 
         # Periodic output
@@ -287,6 +296,15 @@ class Clock:
             del history[0]
         return events
 
+    def pps_edge(self):
+        """The increment of the previous cycle carried the ToD into a new second.
+
+        After a STEP this compares ToD(c - 1) + step with ToD(c), and a SET makes no edge.
+        """
+        if self.previous_increment is None or self.set_last:
+            return False
+        return (self.tod.ns << FRAC_BITS | self.tod.frac) < self.previous_increment
+
     def _apply_begin(self, kind, value, events):
         periodic = self.periodic
         if kind == "snapshot":
@@ -297,9 +315,12 @@ class Clock:
             periodic.load(value)
             periodic.fire_from = self.cycle
             periodic.armed = True
-        elif kind == "disarm":
-            if value and (periodic.armed or self.armed_flag):
-                events.perout_disarmed = True
+        elif kind in ("disarm", "step_disarm"):
+            # A SET or STEP of cycle k reports every arm it ends, also one of k - 1 that
+            # has not set ARMED yet, but an ARM of k itself wins
+            if kind == "step_disarm" and value not in self.arm_cycles:
+                if self.armed_at.get(value, False) or value - 1 in self.arm_cycles:
+                    events.perout_disarmed = True
             periodic.armed = False
             periodic.fire_from = None
             self.armed_flag = False
@@ -338,8 +359,8 @@ class Clock:
                 self.freq_max = value
         self.step_pulse_at.discard(c)
 
-        self.previous_sec = self.tod.sec
-        self.stepped_last = stepped
+        self.previous_increment = increment
+        self.set_last = stepped and step[0] == "set"
         self.tod = next_tod
         self.sys = (self.sys + increment) % SYS_MOD
         self.cycle = c + 1

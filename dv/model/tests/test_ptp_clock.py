@@ -139,8 +139,47 @@ def test_step_across_a_second_makes_no_pps():
     assert high.index(1) > 4
     clock = Clock()
     clock.tod = Tod(0, NS_PER_SEC - 9)
-    clock.command(0, "step", (0, 2, 0))
+    clock.command(0, "step", (0, 8, 0))
     assert pps_cycles(clock, 10) == [0] * 10
+
+
+def test_increment_after_a_step_opens_the_second():
+    # ToD(c - 1) + step short of the second, so the increment carries: edge in c
+    clock = Clock()
+    clock.tod = Tod(0, NS_PER_SEC - 9)
+    clock.command(0, "step", (0, 2, 0))
+    high = pps_cycles(clock, 10)
+    assert high.index(1) == 4
+    assert clock.tod.sec == 1
+
+
+def test_pps_after_step_of_minus_one_ns():
+    # Datasheet example: 999,999,999.0 ns and a step of -1 ns give an edge in c
+    clock = Clock()
+    clock.command(0, "step", ((1 << 48) - 1, NS_PER_SEC - 1, 0))
+    assert pps_cycles(clock, 3) == [0] * 3
+    clock.tod = Tod(0, NS_PER_SEC - 1, 0)
+    assert pps_cycles(clock, 2) == [0, 1]
+    assert clock.tod == Tod(1, 2, 0x2AAA_AAAA)
+
+
+def test_step_ending_on_the_second_makes_no_pps():
+    clock = Clock()
+    clock.nominal = 2 << 32
+    clock.tod = Tod(0, NS_PER_SEC - 16)
+    clock.command(0, "step", (0, 10, 0))
+    high = pps_cycles(clock, 8)
+    assert high == [0] * 8
+    assert clock.tod.sec == 1
+
+
+def test_set_makes_no_pps():
+    clock = Clock()
+    clock.tod = Tod(5, 0)
+    clock.command(0, "set", (9, 1, 0))
+    high = pps_cycles(clock, 8)
+    assert high == [0] * 8
+    assert clock.tod.sec == 9
 
 
 def test_periodic_1001_over_30000_keeps_no_drift():
@@ -224,3 +263,46 @@ def test_nominal_increment_from_inc_k_plus_3():
     assert clock.increment() == NOMINAL_INC_RESET
     run(clock, 1)
     assert clock.increment() == 3 << 32
+
+
+# =============================================================================
+# Periodic output and steps
+# =============================================================================
+
+def armed_then_step(arm_before):
+    """ARM with command cycle k - arm_before, STEP with command cycle k."""
+    clock = Clock()
+    run(clock, 10)
+    k = clock.cycle + arm_before
+    clock.arm(clock.cycle, PeriodicConfig(sec=0, ns=0, period_ns=1_000, width=1))
+    run(clock, arm_before)
+    clock.command(k, "step", (0, 1, 0))
+    events = run(clock, 6)
+    return clock, events
+
+
+@pytest.mark.parametrize("arm_before", [1, 2, 3])
+def test_step_reports_an_output_being_armed(arm_before):
+    clock, events = armed_then_step(arm_before)
+    assert sum(event.perout_disarmed for event in events) == 1
+    assert not clock.armed()
+    assert not any(event.perout_fired for event in events[2:])
+
+
+def test_arm_in_the_step_cycle_wins():
+    clock = Clock()
+    run(clock, 10)
+    k = clock.cycle
+    clock.command(k, "step", (0, 1, 0))
+    clock.arm(k, PeriodicConfig(sec=0, ns=0, period_ns=1_000, width=1))
+    events = run(clock, 6)
+    assert not any(event.perout_disarmed for event in events)
+    assert clock.armed()
+    assert events[3].perout_fired
+
+
+def test_step_with_nothing_armed_reports_nothing():
+    clock = Clock()
+    run(clock, 10)
+    clock.command(clock.cycle, "step", (0, 1, 0))
+    assert not any(event.perout_disarmed for event in run(clock, 6))
