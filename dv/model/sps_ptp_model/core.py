@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 
 from . import regs as r
 from .clock import Clock, PeriodicConfig
-from .match import Matcher, MatchConfig, PtpMessage
+from .match import MatchConfig, MatchPipeline, PtpMessage
 from .match import Stamp as MatchStamp
 from .match import port_identity
 from .parser import DELAY_REQ, DELAY_RESP, FOLLOW_UP, SYNC
@@ -54,7 +54,8 @@ class PtpCore:
         self.rx = [RxPort(port) for port in range(ports)]
         self.tx = [TxPort(port) for port in range(ports)]
         self.records = Records(ports)
-        self.matcher = Matcher(MatchConfig())
+        self.matcher = MatchPipeline(MatchConfig())
+        self.match_clears = {}
         self.counters = r.Counters(ports)
         self.irq = r.Interrupt()
         self.storage = {address: reg.reset for address, reg in r.STORAGE.items()}
@@ -66,7 +67,6 @@ class PtpCore:
         self.produced = defaultdict(list)
         self.offered_cycle = defaultdict(list)
         self.servo_enabled = False
-        self.last_epoch = 0
         self.errors = []
 
     # =========================================================================
@@ -111,9 +111,6 @@ class PtpCore:
             self.irq.set(r.IRQ_PEROUT_DISARMED)
         if events.ext_events:
             self.irq.set(r.IRQ_EXT_EVENT)
-        if clock.epoch != self.last_epoch:
-            self.matcher.set_epoch(clock.epoch)
-            self.last_epoch = clock.epoch
 
     def cycle(self, rx_beats, tx_beats, out_ready, writes=()):
         """Streams and register writes of the current cycle; then move to the next.
@@ -139,13 +136,15 @@ class PtpCore:
             for event in events:
                 self.pending[event.cycle].append(event)
 
-        # Messages that left the slave port in the previous cycle reach the matcher
-        arriving = self.to_matcher.pop(c, None)
-        if arriving is not None:
-            self.matcher.cycle(clock.epoch, rx=arriving[0], tx=arriving[1])
-            for name in self.matcher.pulses:
-                if name in r.MATCH_COUNTERS:
-                    self.counters.add_core(r.MATCH_COUNTERS[name])
+        # Messages that left the slave port in the previous cycle reach the matcher,
+        # after a clear of the previous command cycle
+        rx, tx = self.to_matcher.pop(c, (None, None))
+        clear = c in self.match_clears
+        self.matcher.cycle(c, clock.epoch, rx=rx, tx=tx, clear=clear,
+                           config=self.match_clears.pop(c, None))
+        for name in self.matcher.pulses:
+            if name in r.MATCH_COUNTERS:
+                self.counters.add_core(r.MATCH_COUNTERS[name])
 
         # Port events leaving in this cycle
         match_rx = None
@@ -283,13 +282,12 @@ class PtpCore:
         elif address == r.FREQ_MAX:
             self.clock.write_freq_max(k, new)
         elif address in r.MATCH_CONFIG:
-            self.matcher.config = MatchConfig(
+            self.match_clears[k + 1] = MatchConfig(
                 domain=storage[r.DOMAIN],
                 parent_port=port_identity(storage[r.PARENT_ID_HI] << 32 | storage[r.PARENT_ID_LO],
                                           storage[r.PARENT_PORT]),
                 own_port=port_identity(storage[r.OWN_ID_HI] << 32 | storage[r.OWN_ID_LO],
                                        storage[r.OWN_PORT]))
-            self.matcher.clear()
         elif address == r.SERVO_CTRL and new & r.SERVO_ENABLE:
             self.servo_enabled = True
 

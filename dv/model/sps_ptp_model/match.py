@@ -339,3 +339,70 @@ class Matcher:
             return Sample(SAMPLE_DELAY, True, 0, 0, 0, waiting.epoch)
         return Sample(SAMPLE_DELAY, False, (self.last_sync + result.value) >> 1, 0, 0,
                       waiting.epoch)
+
+
+# =============================================================================
+# Matcher with its output timing
+# =============================================================================
+
+SAMPLE_LATENCY = 9
+NO_SYNC_LATENCY = 7
+EVENT_LATENCY = 2
+SAMPLE_EVENTS = ("sync_sample", "delay_sample")
+
+
+class MatchPipeline:
+    """Matcher (sps_ptp_match) cycle by cycle, one call of cycle() for every cycle.
+
+    A message judged in cycle m gives its sample and its sync_sample or delay_sample
+    pulse in m + 9, delay_resp_no_sync in m + 7 and its other events in m + 2. A clear
+    reaching the matcher in m discards the samples and sample counts still in flight,
+    those that would leave in m included, and the delay_resp_no_sync pulses due after m.
+    """
+
+    def __init__(self, config=None):
+        self.matcher = Matcher(config)
+        self.in_flight = []
+        self.counters = {name: 0 for name in MATCH_EVENTS}
+        self.discarded = []
+        self.sample = None
+        self.pulses = ()
+
+    @property
+    def config(self):
+        return self.matcher.config
+
+    def cycle(self, m, epoch, rx=None, tx=None, clear=False, config=None):
+        """Cycle m; clear and config are those reaching the matcher in m.
+
+        Returns the sample leaving the matcher in m, or None. pulses holds the events
+        leaving in m, with repeats.
+        """
+        if clear:
+            kept = []
+            for entry in self.in_flight:
+                leave, name, sample = entry
+                cut = leave >= m if name in SAMPLE_EVENTS else (name == "delay_resp_no_sync" and leave > m)
+                (self.discarded if cut else kept).append(entry)
+            self.in_flight = kept
+            if config is not None:
+                self.matcher.config = config
+            self.matcher.clear()
+
+        sample = self.matcher.cycle(epoch, rx=rx, tx=tx)
+        for name in self.matcher.pulses:
+            if name in SAMPLE_EVENTS:
+                self.in_flight.append((m + SAMPLE_LATENCY, name, sample))
+            elif name == "delay_resp_no_sync":
+                self.in_flight.append((m + NO_SYNC_LATENCY, name, None))
+            else:
+                self.in_flight.append((m + EVENT_LATENCY, name, None))
+
+        leaving = [entry for entry in self.in_flight if entry[0] == m]
+        self.in_flight = [entry for entry in self.in_flight if entry[0] != m]
+        self.pulses = tuple(name for _, name, _ in leaving)
+        for name in self.pulses:
+            self.counters[name] = min(self.counters[name] + 1, COUNTER_MAX)
+        samples = [sample for _, name, sample in leaving if name in SAMPLE_EVENTS]
+        self.sample = samples[0] if samples else None
+        return self.sample
