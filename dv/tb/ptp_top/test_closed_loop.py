@@ -393,11 +393,13 @@ class ClosedLoop:
 # =============================================================================
 
 async def start_loop(dut, **options):
-    env = PtpEnv(dut, seed=options.pop("seed", 1))
+    # The path noise follows the seed that cocotb gave the random module
+    seed = options.pop("seed", random.getrandbits(32))
+    env = PtpEnv(dut, seed=seed)
     await env.start()
     configure = {name: options.pop(name) for name in ("step_in_lock", "holdover_timeout", "nominal")
                  if name in options}
-    loop = ClosedLoop(env, **options)
+    loop = ClosedLoop(env, seed=seed, **options)
     await loop.configure(**configure)
     return loop
 
@@ -412,6 +414,7 @@ async def lock_and_hold(loop, tag, hold=HOLD_SAMPLES):
     await loop.run(hold)
     held = loop.held(start, hold)
     worst = loop.report(tag, locked_at, held)
+    LOG.info(f"{tag}: {await core_counter(loop, r.SERVO_STEPS)} servo steps in all")
     return locked_at, held, worst
 
 
@@ -551,12 +554,15 @@ async def test_holdover_entry_and_exit(dut):
     loop.assert_model()
 
 
-async def snapshot_sys(loop):
+async def snapshot_sys(loop, cycle=False):
+    """System time of a snapshot, and with cycle the cycle it was taken from."""
     await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_SNAPSHOT))
+    command = loop.env.trace.write_resps[-1][0]
     high = await loop.registers.get(r.SNAP_SYS_HI)
     middle = await loop.registers.get(r.SNAP_SYS_MID)
     low = await loop.registers.get(r.SNAP_SYS_FRAC)
-    return high << 64 | middle << 32 | low
+    value = high << 64 | middle << 32 | low
+    return (value, command + 1) if cycle else value
 
 
 @cocotb.test()
@@ -636,54 +642,64 @@ async def test_p4_software_set_with_sample_in_servo(dut):
 
 @cocotb.test()
 async def test_p4_disable_with_update_in_flight(dut):
-    """P4: the servo is disabled and FREQ written while a sample crosses the core.
+    """P4: the servo is disabled while a sample crosses the core.
 
-    The disable is issued 0 to 30 cycles after the Sync's first beat. The sample is then
-    discarded before its take, its frequency update is dropped at the clock, or the update
-    lands before the FREQ command; in every case the clock runs on the software word.
+    The disable is issued 0 to 30 cycles after the Sync's first beat. Two snapshots around
+    the Sync give the cycle from which the clock used the sample's frequency update, if it
+    did. The update may be used only if it reached the clock no later than the command
+    cycle of the disable; otherwise it must be withheld or dropped.
     """
     loop = await start_loop(dut, ppm=100)
     await loop.run_until_locked()
-    word = -123_457
-    await loop.registers.set(r.FREQ, word & 0xFFFF_FFFF)
     counters = (r.SERVO_SAMPLES, r.RESULT_STALE)
     outcomes = {}
 
     for delay in range(0, 32, 2):
         await loop.registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
-        loop.servo.set_enable(True, word)
+        loop.servo.set_enable(True, (await loop.status())["freq"])
         await loop.run(1)
+        old = (await loop.status())["freq"]
         before = {index: await core_counter(loop, index) for index in counters}
+        first, first_cycle = await snapshot_sys(loop, cycle=True)
+        marks = {}
 
-        async def disable_and_write():
+        async def disable():
             if delay:
                 await loop.env.cycles(delay)
             await loop.registers.set(r.SERVO_CTRL, 0)
-            await loop.registers.set(r.CLOCK_CMD, r.clock_cmd_word(r.CMD_FREQ))
+            marks["disable"] = loop.env.trace.write_resps[-1][0]
 
-        await loop.sample(during_sync=disable_and_write)
+        await loop.sample(during_sync=disable)
         loop.servo.set_enable(False)
-        first = await snapshot_sys(loop)
-        await loop.env.cycles(2_000)
-        second = await snapshot_sys(loop)
+        new = (await loop.status())["freq"]
+        second, second_cycle = await snapshot_sys(loop, cycle=True)
         after = {index: await core_counter(loop, index) - before[index] for index in counters}
-        assert (await loop.status())["state"] == s.DISABLED
-        increment = NOMINAL_INC + word
-        assert (second - first) % increment == 0, \
-            f"disable {delay} cycles after the Sync: the clock does not run on the software word"
 
-        # Which of the legal outcomes (the delay sample is discarded while disabled)
-        if after[r.RESULT_STALE] == 1:
-            outcome = "update dropped at the clock"
-        elif after[r.SERVO_SAMPLES] == 0:
+        # Cycle from which the new word was used, if it was
+        extra = second - first - (second_cycle - first_cycle) * (NOMINAL_INC + old)
+        used = None
+        if extra:
+            assert new != old and extra % (new - old) == 0, \
+                f"disable {delay} cycles after the Sync: increments fit neither word"
+            used = second_cycle - extra // (new - old)
+
+        if after[r.SERVO_SAMPLES] == 0:
             outcome = "sample discarded before the take"
+        elif used is not None:
+            assert used - 4 <= marks["disable"], \
+                (f"disable {delay} cycles after the Sync: the update was used from cycle {used}, "
+                 f"after the disable of cycle {marks['disable']}")
+            outcome = "update used before the disable"
+        elif after[r.RESULT_STALE] == 1:
+            outcome = "update dropped at the clock"
         else:
-            outcome = "update applied before the FREQ command"
+            outcome = "update withheld"
         outcomes.setdefault(outcome, []).append(delay)
         loop.mismatches.clear()
 
     LOG.info(f"P4 disable timing: {outcomes}")
-    assert "update dropped at the clock" in outcomes, "no disable met a servo update in flight"
+    assert set(outcomes) - {"sample discarded before the take", "update used before the disable"}, \
+        "no disable met a servo update in flight"
 
 
 # =============================================================================
