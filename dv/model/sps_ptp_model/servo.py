@@ -144,7 +144,8 @@ class Servo:
     FreqUpdate. process() does both at once. poll(sys_time, epoch) applies the holdover
     rule and returns the holdover FreqUpdate when it fires; holdover_due() gives the
     system time at which it will. clear(), set_enable() and set_epoch() act as the clear
-    pulse, the enable bit and an epoch change.
+    pulse, the enable bit and an epoch change; set_epoch() returns the f = i update that
+    HOLDOVER sends again on an epoch change.
 
     The state is public: state, filter, loaded, reject_run, integral, freq_word, lock_run,
     beyond_run, last_sync_time, and the status offset and delay (D of the last sync
@@ -220,9 +221,14 @@ class Servo:
     # =========================================================================
 
     def set_epoch(self, epoch):
+        """Epoch change; in HOLDOVER it returns the FreqUpdate f = i sent again, else None."""
         self._begin()
-        self._epoch(epoch)
+        changed = wrap(epoch, EPOCH_W) != self.previous_epoch
+        epoch = self._epoch(epoch)
         self._end()
+        if changed and self.state == HOLDOVER:
+            return FreqUpdate(self.integral, epoch)
+        return None
 
     def clear(self):
         self._begin()

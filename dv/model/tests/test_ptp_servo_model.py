@@ -472,6 +472,18 @@ def test_holdover_across_system_time_wrap():
     assert servo.holdover_due() is None
 
 
+def test_holdover_update_sent_again_on_epoch_change():
+    servo = s.Servo()
+    servo.set_enable(True, 0)
+    servo.state, servo.integral = s.LOCKED, 4_321
+    servo.poll(servo.holdover_due(), 0)
+    assert servo.set_epoch(0) is None
+    assert servo.set_epoch(1) == s.FreqUpdate(4_321, 1)
+    assert servo.events == frozenset() and servo.state == s.HOLDOVER
+    servo.state = s.LOCKED
+    assert servo.set_epoch(2) is None
+
+
 def test_holdover_only_from_locking_or_locked():
     servo = s.Servo()
     servo.set_enable(True, 0)
