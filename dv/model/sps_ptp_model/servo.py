@@ -2,6 +2,7 @@
 # servo.py : delay filter, PI controller and lock states, bit exact
 # =============================================================================
 
+from collections import deque
 from dataclasses import dataclass
 
 from .match import CF_W, COUNTER_MAX, EPOCH_W, NS_PER_SEC, NS_W, SAMPLE_SYNC, SEC_W, signed, wrap
@@ -231,29 +232,42 @@ class Servo:
         return None
 
     def clear(self):
-        self._begin()
-        self.loaded = False
-        self.reject_run = 0
-        self.waiting = None
-        self.lock_run = 0
-        self.beyond_run = 0
-        if self.state != DISABLED:
-            self._goto(UNLOCKED)
-        self._end()
+        self.apply_changes(clear=True)
 
     def set_enable(self, enable, clock_freq=0):
-        """Enable edge; clock_freq is the clock's frequency word, loaded into the integral."""
+        """Enable level; clock_freq is the clock's frequency word, loaded into the integral
+        when the level rises. A 1 while enabled changes nothing."""
+        if enable:
+            self.apply_changes(enable=self.state == DISABLED, clock_freq=clock_freq)
+        else:
+            self.apply_changes(disable=self.state != DISABLED)
+
+    def apply_changes(self, disable=False, enable=False, clear=False, clock_freq=0, clamp=None):
+        """Disable, enable and clear of one cycle in that order, one pulse per event.
+
+        clamp is the limit of the integral at the enable, min(FREQ_MAX, 2^24) of the cycle
+        before; the configuration's own by default.
+        """
         self._begin()
+        if disable and self.state != DISABLED:
+            self._goto(DISABLED)
+            self.waiting = None
         if enable and self.state == DISABLED:
             self._goto(UNLOCKED)
             self.loaded = False
             self.reject_run = 0
-            self.integral = saturate(signed(clock_freq, FREQ_W), self.config.clamp)
+            limit = self.config.clamp if clamp is None else clamp
+            self.integral = saturate(signed(clock_freq, FREQ_W), limit)
             self.lock_run = 0
             self.beyond_run = 0
-        elif not enable and self.state != DISABLED:
-            self._goto(DISABLED)
+        if clear:
+            self.loaded = False
+            self.reject_run = 0
             self.waiting = None
+            self.lock_run = 0
+            self.beyond_run = 0
+            if self.state != DISABLED:
+                self._goto(UNLOCKED)
         self._end()
 
     # =========================================================================
@@ -444,3 +458,148 @@ class Servo:
                 update = FreqUpdate(self.integral, epoch)
         self._end()
         return update
+
+
+# =============================================================================
+# Servo with its cycle timing
+# =============================================================================
+
+STEP_AFTER_TAKE = 5
+FREQ_AFTER_TAKE = 11
+TAKE_INTERVAL = 64
+HOLDOVER_LAG = 3
+
+
+@dataclass
+class Pending:
+    """A result on its way to the clock; take is None for a holdover update."""
+
+    due: int
+    result: object
+    take: int = None
+
+
+class ServoCycles:
+    """Servo (sps_ptp_servo) cycle by cycle, one call of cycle() for every cycle.
+
+    A sample is processed in its take cycle t and stays in processing in t + 1 .. t + 11.
+    Its step reaches the clock in t + 5 and its frequency update in t + 11. The inputs of
+    cycle() are those the servo sees in that cycle: the ENABLE level, the clear, the
+    epoch, sys_time_o, the clock's frequency word and the sample leaving the matcher.
+    config is read at the take, so writes with a command cycle up to t are made before
+    the call for t.
+
+    presented lists every result in the cycle it reached the clock, withheld the results
+    of samples whose processing saw ENABLE clear, and counters the servo events, one per
+    name and cycle.
+    """
+
+    def __init__(self, config=None):
+        self.servo = Servo(config)
+        self.enabled = False
+        self.last_take = None
+        self.clear_held = False
+        self.fall_held = False
+        self.sys_history = deque([0] * HOLDOVER_LAG, maxlen=HOLDOVER_LAG)
+        self.previous_clamp = self.servo.config.clamp
+        self.pending = []
+        self.presented = []
+        self.withheld = []
+        self.refreshes = 0
+        self.counters = {name: 0 for name in SERVO_EVENTS}
+        self.events = frozenset()
+
+    @property
+    def config(self):
+        return self.servo.config
+
+    def busy(self, cycle):
+        return self.last_take is not None and 0 < cycle - self.last_take <= FREQ_AFTER_TAKE
+
+    def cycle(self, cycle, enable, epoch, sys_time, clock_freq=0, clear=False, sample=None):
+        """One cycle; returns the results presented to the clock in it."""
+        servo = self.servo
+        epoch = wrap(epoch, EPOCH_W)
+        events = set()
+        busy = self.busy(cycle)
+        state_before = servo.state
+
+        # Results withheld once ENABLE is seen clear before they are due
+        if not enable:
+            for entry in [entry for entry in self.pending if entry.take is not None and entry.due > cycle]:
+                self.pending.remove(entry)
+                self.withheld.append(entry)
+
+        # Results reaching the clock
+        presented = []
+        for entry in [entry for entry in self.pending if entry.due == cycle]:
+            self.pending.remove(entry)
+            result = entry.result
+            if entry.take is None:
+                result = FreqUpdate(result.word, epoch)
+            presented.append(result)
+            self.presented.append((cycle, result))
+
+        # Clear, enable and disable, held back while a sample is in processing
+        fall = self.enabled and not enable
+        rise = enable and not self.enabled
+        self.enabled = enable
+        if clear or not enable:
+            servo.waiting = None
+        applied = False
+        if busy:
+            self.clear_held |= clear
+            self.fall_held |= fall
+        else:
+            disable = self.fall_held or (not enable and servo.state != DISABLED)
+            raise_enable = enable and (rise or disable or servo.state == DISABLED)
+            clear = clear or self.clear_held
+            if disable or raise_enable or clear:
+                servo.apply_changes(disable=disable, enable=raise_enable, clear=clear,
+                                    clock_freq=clock_freq, clamp=self.previous_clamp)
+                events |= servo.events
+                applied = True
+            self.clear_held = False
+            self.fall_held = False
+
+        # Epoch change drops the waiting sample
+        epoch_change = epoch != servo.previous_epoch
+        servo.set_epoch(epoch)
+        events |= servo.events
+
+        if not busy:
+            # f = i again after a SET or STEP, which may have dropped the last update
+            if epoch_change and state_before == HOLDOVER and servo.state == HOLDOVER:
+                self.pending.append(Pending(cycle + 1, FreqUpdate(servo.integral, 0)))
+                self.refreshes += 1
+
+            # Holdover check on the system time of three cycles before
+            update = servo.poll(self.sys_history[0], epoch)
+            events |= servo.events
+            if update is not None:
+                self.pending.append(Pending(cycle + 1, update))
+
+        # Take
+        spaced = self.last_take is None or cycle - self.last_take >= TAKE_INTERVAL
+        if (servo.waiting is not None and not busy and not applied and spaced and enable
+                and servo.state != DISABLED):
+            stale = wrap(servo.waiting.epoch, EPOCH_W) != epoch
+            results = servo.take(sys_time, epoch)
+            events |= servo.events
+            if not stale:
+                self.last_take = cycle
+                for result in results:
+                    due = STEP_AFTER_TAKE if isinstance(result, Step) else FREQ_AFTER_TAKE
+                    self.pending.append(Pending(cycle + due, result, cycle))
+
+        # Arrival, taken from the next cycle on
+        if sample is not None and enable:
+            servo.receive(sample, epoch)
+            events |= servo.events
+
+        self.sys_history.append(wrap(sys_time, SYS_OUT_W))
+        self.previous_clamp = self.config.clamp
+        self.events = frozenset(events)
+        for name in events:
+            self.counters[name] = min(self.counters[name] + 1, COUNTER_MAX)
+        return presented
