@@ -640,19 +640,32 @@ async def test_p4_software_set_with_sample_in_servo(dut):
     assert "step dropped at the clock" in outcomes, "no SET met a servo step in flight"
 
 
+def sync_take_cycle(loop, arrival):
+    """Take of a one-step Sync's sample: the message leaves the tap three cycles after
+    the last beat, the matcher a cycle later plus nine, and the servo takes it next."""
+    trace = loop.env.trace
+    for cycle in range(arrival, arrival + 64):
+        beat = trace.rx.get(cycle, {}).get(SLAVE)
+        if beat is not None and beat.last:
+            return cycle + 3 + 1 + m.SAMPLE_LATENCY + 1
+    raise AssertionError(f"Sync of cycle {arrival} has no last beat")
+
+
 @cocotb.test()
 async def test_p4_disable_with_update_in_flight(dut):
     """P4: the servo is disabled while a sample crosses the core.
 
     The disable is issued 0 to 30 cycles after the Sync's first beat. Two snapshots around
     the Sync give the cycle from which the clock used the sample's frequency update, if it
-    did. The update may be used only if it reached the clock no later than the command
-    cycle of the disable; otherwise it must be withheld or dropped.
+    did. For a take in t (the 14th cycle after the Sync's last beat) and a disable with
+    command cycle k, the sample is discarded for k <= t, its update withheld for
+    k in t + 1 .. t + 10, dropped at the clock for k = t + 11 and used from t + 15 later.
     """
     loop = await start_loop(dut, ppm=100)
     await loop.run_until_locked()
     counters = (r.SERVO_SAMPLES, r.RESULT_STALE)
     outcomes = {}
+    wrong = []
 
     for delay in range(0, 32, 2):
         await loop.registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
@@ -669,7 +682,8 @@ async def test_p4_disable_with_update_in_flight(dut):
             await loop.registers.set(r.SERVO_CTRL, 0)
             marks["disable"] = loop.env.trace.write_resps[-1][0]
 
-        await loop.sample(during_sync=disable)
+        record = await loop.sample(during_sync=disable)
+        take = sync_take_cycle(loop, record.cycle)
         loop.servo.set_enable(False)
         new = (await loop.status())["freq"]
         second, second_cycle = await snapshot_sys(loop, cycle=True)
@@ -697,7 +711,21 @@ async def test_p4_disable_with_update_in_flight(dut):
         outcomes.setdefault(outcome, []).append(delay)
         loop.mismatches.clear()
 
+        # Outcome due for the command cycle of the disable
+        k = marks["disable"] - take
+        if k <= 0:
+            due = "sample discarded before the take"
+        elif k <= s.FREQ_AFTER_TAKE - 1:
+            due = "update withheld"
+        elif k == s.FREQ_AFTER_TAKE:
+            due = "update dropped at the clock"
+        else:
+            due = "update used before the disable"
+        if outcome != due or (used is not None and used != take + s.FREQ_AFTER_TAKE + 4):
+            wrong.append(f"disable in t + {k}: {outcome}, used from {used}, expected {due}")
+
     LOG.info(f"P4 disable timing: {outcomes}")
+    assert not wrong, "; ".join(wrong)
     assert set(outcomes) - {"sample discarded before the take", "update used before the disable"}, \
         "no disable met a servo update in flight"
 
