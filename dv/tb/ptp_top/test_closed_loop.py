@@ -655,7 +655,7 @@ def sync_take_cycle(loop, arrival):
 async def test_p4_disable_with_update_in_flight(dut):
     """P4: the servo is disabled while a sample crosses the core.
 
-    The disable is issued 0 to 30 cycles after the Sync's first beat. Two snapshots around
+    The disable is issued 0 to 31 cycles after the Sync's first beat. Two snapshots around
     the Sync give the cycle from which the clock used the sample's frequency update, if it
     did. For a take in t (the 14th cycle after the Sync's last beat) and a disable with
     command cycle k, the sample is discarded for k <= t, its update withheld for
@@ -667,7 +667,7 @@ async def test_p4_disable_with_update_in_flight(dut):
     outcomes = {}
     wrong = []
 
-    for delay in range(0, 32, 2):
+    for delay in range(32):
         await loop.registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
         loop.servo.set_enable(True, (await loop.status())["freq"])
         await loop.run(1)
@@ -726,7 +726,7 @@ async def test_p4_disable_with_update_in_flight(dut):
 
     LOG.info(f"P4 disable timing: {outcomes}")
     assert not wrong, "; ".join(wrong)
-    assert set(outcomes) - {"sample discarded before the take", "update used before the disable"}, \
+    assert {"update withheld", "update dropped at the clock"} <= set(outcomes), \
         "no disable met a servo update in flight"
 
 
