@@ -23,5 +23,7 @@ ptp/sps_ptp_servo_step.sv
 ptp/sps_ptp_servo.sv
 ptp/sps_ptp_regs_pkg.sv
 ptp/sps_ptp_counters.sv
+ptp/sps_ptp_regs_events.sv
+ptp/sps_ptp_regs_refuse.sv
 ptp/sps_ptp_regs.sv
 ptp/sps_ptp_top.sv

@@ -337,7 +337,6 @@ module sps_ptp_regs
   ptp_clock_cmd_e clock_code;
   logic           perout_arm;
   logic           perout_disarm;
-  logic           perout_valid;
   logic           refuse;
   logic           wr_ok;
 
@@ -345,31 +344,21 @@ module sps_ptp_regs
   assign perout_arm    = wr_masked[PEROUT_CTRL_ARM];
   assign perout_disarm = wr_masked[PEROUT_CTRL_DISARM];
 
-  // A zero NUM needs no DEN, and a zero period is refused
-  assign perout_valid = (perout_stage_q.period_num == '0
-                         || perout_stage_q.period_num < perout_stage_q.period_den)
-                     && (perout_stage_q.period_ns != '0 || perout_stage_q.period_num != '0)
-                     && perout_stage_q.start_ns < NS_PER_SEC;
-
-  always_comb begin
-    refuse = 1'b0;
-    unique case (wr_sel.name)
-      NAME_CLOCK_CMD: begin
-        if (wr_lane0) begin
-          unique case (clock_code)
-            CLOCK_CMD_SET,
-            CLOCK_CMD_STEP:     refuse = (clock_ns_q >= NS_PER_SEC);
-            CLOCK_CMD_FREQ:     refuse = servo_enable_q;
-            CLOCK_CMD_SNAPSHOT: refuse = 1'b0;
-          endcase
-        end
-      end
-      NAME_FREQ_MAX:    refuse = (wr_value[FREQ_MAX_W-1:0] > FREQ_MAX_LIMIT);
-      NAME_PEROUT_CTRL: refuse = perout_arm && (perout_disarm || !perout_valid);
-      NAME_SLAVE_PORT:  refuse = (32'(wr_value[PORT_W-1:0]) >= PORTS);
-      default:          refuse = 1'b0;
-    endcase
-  end
+  sps_ptp_regs_refuse #(
+    .PORTS (PORTS)
+  ) u_refuse (
+    .name_i          (wr_sel.name),
+    .lane0_i         (wr_lane0),
+    .clock_code_i    (clock_code),
+    .perout_arm_i    (perout_arm),
+    .perout_disarm_i (perout_disarm),
+    .freq_max_i      (wr_value[FREQ_MAX_W-1:0]),
+    .slave_port_i    (wr_value[PORT_W-1:0]),
+    .clock_ns_i      (clock_ns_q),
+    .servo_enable_i  (servo_enable_q),
+    .perout_stage_i  (perout_stage_q),
+    .refuse_o        (refuse)
+  );
 
   assign reg_wr_error = (wr_sel.name == NAME_NONE) || refuse;
   assign wr_ok        = reg_wr && !reg_wr_error;
@@ -611,51 +600,35 @@ module sps_ptp_regs
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event;
   logic [CORE_COUNTERS-1:0]            core_event;
-  logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event_q;
-  logic [CORE_COUNTERS-1:0]            core_event_q;
+  logic [IRQ_BITS-1:0]                 irq_event;
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_clear;
   logic [CORE_COUNTERS-1:0]            core_clear;
 
+  sps_ptp_regs_events #(
+    .PORTS (PORTS)
+  ) u_events (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .rx_event_i             (rx_event_i),
+    .rx_general_i           (rx_general_i),
+    .rx_ignore_i            (rx_ignore_i),
+    .tx_event_i             (tx_event_i),
+    .tx_one_step_i          (tx_one_step_i),
+    .tx_one_step_ethernet_i (tx_one_step_ethernet_i),
+    .tx_reset_drop_i        (tx_reset_drop_i),
+    .match_events_i         (match_events_i),
+    .servo_events_i         (servo_events_i),
+    .clock_events_i         (clock_events_i),
+    .ext_event_i            (ext_event_i),
+    .record_drop_i          (record_drop_i),
+    .head_valid_i           (head_valid_i),
+    .sw_step_i              (sw_step_q),
+    .port_event_o           (port_event),
+    .core_event_o           (core_event),
+    .irq_event_o            (irq_event)
+  );
+
   always_comb begin
-    port_event = '0;
-    for (int unsigned port = 0; port < PORTS; port++) begin
-      port_event[port][PCNT_RX_EVENT]         = rx_event_i[port];
-      port_event[port][PCNT_RX_GENERAL]       = rx_general_i[port];
-      port_event[port][PCNT_RX_IGN_MAC_ERROR] = rx_ignore_i[port].mac_error;
-      port_event[port][PCNT_RX_IGN_SHORT]     = rx_ignore_i[port].short_frame;
-      port_event[port][PCNT_RX_IGN_HEADER]    = rx_ignore_i[port].bad_header;
-      port_event[port][PCNT_RX_IGN_VERSION]   = rx_ignore_i[port].bad_version;
-      port_event[port][PCNT_RX_IGN_TRANSPORT] = rx_ignore_i[port].transport_off;
-      port_event[port][PCNT_TX_EVENT]         = tx_event_i[port];
-      port_event[port][PCNT_TX_ONE_STEP]      = tx_one_step_i[port];
-      port_event[port][PCNT_TX_ONE_STEP_ETH]  = tx_one_step_ethernet_i[port];
-      port_event[port][PCNT_TX_RESET_DROP]    = tx_reset_drop_i[port];
-      port_event[port][PCNT_RX_RECORD_DROP]   = record_drop_i[port];
-      port_event[port][PCNT_TX_RECORD_DROP]   = record_drop_i[PORTS+port];
-    end
-
-    core_event                            = '0;
-    core_event[CCNT_EXT0_RECORD_DROP]     = record_drop_i[2*PORTS];
-    core_event[CCNT_EXT1_RECORD_DROP]     = record_drop_i[2*PORTS+1];
-    core_event[CCNT_SYNC_REPLACED]        = match_events_i.sync_replaced;
-    core_event[CCNT_FOLLOW_UP_UNMATCHED]  = match_events_i.follow_up_unmatched;
-    core_event[CCNT_DELAY_RESP_UNMATCHED] = match_events_i.delay_resp_unmatched;
-    core_event[CCNT_DELAY_RESP_NO_SYNC]   = match_events_i.delay_resp_no_sync;
-    core_event[CCNT_STALE_EPOCH]          = match_events_i.stale_epoch;
-    core_event[CCNT_SYNC_SAMPLES]         = match_events_i.sync_sample;
-    core_event[CCNT_DELAY_SAMPLES]        = match_events_i.delay_sample;
-    core_event[CCNT_SERVO_SAMPLES]        = servo_events_i.sample_taken;
-    core_event[CCNT_SAMPLE_REPLACED]      = servo_events_i.sample_replaced;
-    core_event[CCNT_DELAY_OUTLIER]        = servo_events_i.delay_outlier;
-    core_event[CCNT_DELAY_NEGATIVE]       = servo_events_i.delay_negative;
-    core_event[CCNT_FAR_SAMPLES]          = servo_events_i.far_sample;
-    core_event[CCNT_SERVO_STEPS]          = servo_events_i.step;
-    core_event[CCNT_RESULT_STALE]         = clock_events_i.servo_result_stale;
-    core_event[CCNT_STEP_OVERRIDDEN]      = clock_events_i.servo_step_overridden;
-    core_event[CCNT_SW_STEPS]             = sw_step_q;
-    core_event[CCNT_SAMPLE_STALE]         = servo_events_i.sample_stale;
-    core_event[CCNT_BAD_ORIGIN]           = match_events_i.bad_origin;
-
     port_clear = '0;
     core_clear = '0;
     if (wr_ok && wr_sel.name == NAME_PORT_COUNTER) begin
@@ -666,24 +639,13 @@ module sps_ptp_regs
     end
   end
 
-  // Events are counted one cycle after their pulse
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_event_q <= '0;
-      core_event_q <= '0;
-    end else begin
-      port_event_q <= port_event;
-      core_event_q <= core_event;
-    end
-  end
-
   sps_ptp_counters #(
     .PORTS (PORTS)
   ) u_counters (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .port_event_i (port_event_q),
-    .core_event_i (core_event_q),
+    .port_event_i (port_event),
+    .core_event_i (core_event),
     .port_clear_i (port_clear),
     .core_clear_i (core_clear),
     .read_core_i  (rd_sel.name == NAME_CORE_COUNTER),
@@ -696,22 +658,10 @@ module sps_ptp_regs
   // Interrupt
   // ===========================================================================
 
-  logic [IRQ_BITS-1:0] irq_event;
-  logic [IRQ_BITS-1:0] irq_event_q;
   logic [IRQ_BITS-1:0] irq_clear;
   logic                irq_q;
 
   always_comb begin
-    irq_event                      = '0;
-    irq_event[IRQ_SERVO_STATE]     = servo_events_i.state_change;
-    irq_event[IRQ_SERVO_STEP]      = servo_events_i.step;
-    irq_event[IRQ_SERVO_UNLOCK]    = servo_events_i.unlock;
-    irq_event[IRQ_RECORD_DROP]     = record_drop_i != '0;
-    irq_event[IRQ_RECORD_READY]    = head_valid_i;
-    irq_event[IRQ_PEROUT_FIRED]    = clock_events_i.perout_fired;
-    irq_event[IRQ_PEROUT_DISARMED] = clock_events_i.perout_disarmed;
-    irq_event[IRQ_EXT_EVENT]       = ext_event_i != '0;
-
     irq_clear = '0;
     if (wr_ok && wr_sel.name == NAME_IRQ_STATUS) begin
       irq_clear = wr_masked[IRQ_BITS-1:0];
@@ -721,12 +671,10 @@ module sps_ptp_regs
   // A status bit set in the cycle of its clear stays set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_event_q  <= '0;
       irq_status_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      irq_event_q  <= irq_event;
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event_q;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
       irq_q        <= |(irq_status_q & irq_mask_q);
     end
   end
@@ -736,10 +684,6 @@ module sps_ptp_regs
   // ===========================================================================
   // Assertions
   // ===========================================================================
-
-  logic unused_inputs;
-
-  assign unused_inputs = clock_events_i.servo_step_applied;
 
   // verilog_format: off
   `SPS_ASSERT_KNOWN(a_ptp_regs_known, {clock_cmd_valid_o, perout_arm_o, perout_disarm_o,
@@ -766,13 +710,13 @@ module sps_ptp_regs
   `SPS_ASSERT(a_ptp_regs_slave_port, 32'(slave_port_q) < PORTS)
 
   // An event wins over a clear in the same cycle
-  `SPS_ASSERT(a_ptp_regs_irq_set_wins, irq_event_q != '0
-                                       |=> (irq_status_q & $past(irq_event_q))
-                                           == $past(irq_event_q))
+  `SPS_ASSERT(a_ptp_regs_irq_set_wins, irq_event != '0
+                                       |=> (irq_status_q & $past(irq_event))
+                                           == $past(irq_event))
   `SPS_ASSERT(a_ptp_regs_irq, irq_o == $past(|(irq_status_q & irq_mask_q)))
 
   `SPS_COVER(c_ptp_regs_refused, reg_wr && refuse)
-  `SPS_COVER(c_ptp_regs_irq_set_clear, (irq_event_q & irq_clear) != '0)
+  `SPS_COVER(c_ptp_regs_irq_set_clear, (irq_event & irq_clear) != '0)
   `SPS_COVER(c_ptp_regs_pop_empty, record_read && !head_valid_i)
 
   // verilog_format: on

@@ -25,6 +25,8 @@ SOURCES = [
     ROOT / "rtl/common/sps_axil_slave.sv",
     ROOT / "rtl/ptp/sps_ptp_records.sv",
     ROOT / "rtl/ptp/sps_ptp_counters.sv",
+    ROOT / "rtl/ptp/sps_ptp_regs_events.sv",
+    ROOT / "rtl/ptp/sps_ptp_regs_refuse.sv",
     ROOT / "rtl/ptp/sps_ptp_regs.sv",
     TB_DIR / "tb_ptp_regs.sv",
 ]
