@@ -75,14 +75,17 @@ test-sim2:
 
 # The PTP core's top-level testcases run one session each, on the harness
 # and sources of their Verilator runner, so the closed-loop cases spread over
-# SIM2_PTP_JOBS. A failing case does not stop the others. Each case leaves
-# its log in its own folder and a line in summary.txt.
+# SIM2_PTP_JOBS. The units' bind files are added, which that runner leaves
+# out. A failing case does not stop the others. Each case leaves its log in
+# its own folder and a line in summary.txt.
 SIM2_PTP_BUILD   = $(SIM2_BUILD)/ptp_top
 SIM2_PTP_JOBS   ?= 4
 SIM2_PTP_CASES  ?= $(PTP_TOP_CASES)
 SIM2_PTP_PATH    = $(CURDIR)/dv/tb/ptp_top:$(CURDIR)/dv/model:$(CURDIR)/dv
+SIM2_PTP_BINDS  ?= $(addprefix $(CURDIR)/formal/sps_ptp_,clock_sva.sv match_sva.sv servo_sva.sv \
+                     tx_pipe_sva.sv)
 SIM2_PTP_SOURCES = $(CURDIR)/dv/tb/ptp_top/tb_ptp_top.sv -F $(CURDIR)/$(PTP_F) \
-                   -y $(CURDIR)/rtl/ptp -y $(CURDIR)/rtl/common
+                   -y $(CURDIR)/rtl/ptp -y $(CURDIR)/rtl/common $(SIM2_PTP_BINDS)
 
 .PHONY: test-sim2-ptp
 test-sim2-ptp:
