@@ -12,8 +12,9 @@ from scapy.layers.l2 import Ether
 
 from ptp_bench import TX_LATENCY, TxBench
 from ptp_frames import other_frames, pad, ptp_frame, ptp_message, random_ptp, with_ip_header
-from ptp_port_ref import (INCREMENT, LAT_MAX, LAT_MIN, MSG_DELAY_REQ, MSG_DELAY_RESP,
-                          MSG_PDELAY_REQ, MSG_SYNC, SEC_MOD, PortCfg, Tod, TodModel, tx_one_step)
+from ptp_port_ref import (INCREMENT, LAT_MAX, LAT_MIN, LEAST_LENGTH, MSG_DELAY_REQ,
+                          MSG_DELAY_RESP, MSG_PDELAY_REQ, MSG_PDELAY_RESP, MSG_SYNC, SEC_MOD,
+                          PortCfg, Tod, TodModel, parse, tx_one_step)
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
@@ -207,6 +208,55 @@ async def test_corrections_at_second(dut):
     carries = sum(1 for f in frames if f[2].sec != 0 and f[2].ns < 8_388_608)
     dut._log.info("%d frames, %d stamps within 2^23 ns after a second", len(frames), carries)
     assert carries > 20
+
+
+@cocotb.test()
+async def test_lengths_unchecked(dut):
+    """Event messages whose messageLength, IPv4 total length or UDP length is
+    short or beyond the frame: recorded, counted and stamped as any other."""
+    rng = random.Random(61)
+    bench = new_bench(dut, 62, max_cycles=30_000, valid_rate=0.9, ready_rate=0.8)
+    bench.cfg = PortCfg(one_step=True, tx_correction=rng.randrange(LAT_MIN, LAT_MAX))
+    plan = [("frame", pad(b"\x00"), False, 0)]
+    faults = ("message_short", "message_long", "total_long", "total_short", "udp_short",
+              "udp_long")
+    for count in range(240):
+        fault = faults[count % len(faults)]
+        msg_type = rng.choice((MSG_SYNC, MSG_DELAY_REQ, MSG_PDELAY_REQ, MSG_PDELAY_RESP))
+        two_step = rng.random() < 0.4
+        transport = "ethernet" if fault.startswith("message") and rng.random() < 0.5 else "udp"
+        vlan = rng.choice((None, rng.randrange(1, 4095)))
+        length = None
+        if fault == "message_short":
+            length = rng.randrange(0, LEAST_LENGTH[msg_type])
+        elif fault == "message_long":
+            length = rng.randrange(LEAST_LENGTH[msg_type] + 200, 1 << 16)
+        message = ptp_message(msg_type, seq_id=rng.randrange(1 << 16), domain=rng.randrange(256),
+                              two_step=two_step, correction=rng.randrange(-(1 << 40), 1 << 40),
+                              clock_id=rng.getrandbits(64), port_number=rng.randrange(1 << 16),
+                              body_sec=rng.getrandbits(48), body_ns=rng.randrange(10**9),
+                              length=length)
+        ip_fields, udp_fields = None, None
+        udp_length = 8 + len(message)
+        if fault == "total_long":
+            ip_fields = {"len": rng.randrange(20 + udp_length + 64, 1 << 16)}
+        elif fault == "total_short":
+            ip_fields = {"len": rng.randrange(20, 20 + udp_length)}
+        elif fault == "udp_short":
+            udp_fields = {"len": rng.randrange(0, udp_length)}
+        elif fault == "udp_long":
+            udp_fields = {"len": rng.randrange(udp_length + 1, 1 << 16)}
+        frame = ptp_frame(message, transport, vlan, ip_fields=ip_fields, udp_fields=udp_fields)
+        assert parse(frame, True, True, True).reason == "short_frame", f"{fault} frame not short"
+        plan.append(("frame", frame, False, rng.choice((0, 0, 2))))
+    await bench.run(plan)
+    # scapy does not dissect UDP behind a wrong IPv4 total length, so the
+    # inserted time is checked against the reference bytes only
+    frames = bench.check()
+    records = sum(1 for e in bench.observed.values() if "record" in e)
+    inserted = sum(1 for f in frames if f[0] != f[1])
+    dut._log.info("%d frames, %d records, %d one-step insertions", len(frames), records, inserted)
+    assert len(frames) == 240 and records > 100 and inserted > 10
 
 
 # =============================================================================
