@@ -200,8 +200,12 @@ class ServoBench:
             CLOCKED.add(id(dut))
             cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         for _ in range(4):
+            await ReadOnly()
+            self._check_quiet("in reset")
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+        await ReadOnly()
+        self._check_quiet("in the cycle of release")
         await RisingEdge(dut.clk_i)
 
     def cfg_word(self, enable=None):
@@ -334,6 +338,13 @@ class ServoBench:
             self.model_counts[name] += 1
         return result
 
+    def _check_quiet(self, when):
+        """No result before the model has taken a sample."""
+        dut = self.dut
+        got = dict(step=int(dut.step_valid_o.value), freq=int(dut.freq_valid_o.value),
+                   pi_freq=int(dut.u_pi.freq_valid_o.value))
+        assert not any(got.values()), f"{when}: results {got}, model none"
+
     def _check_outputs(self, status):
         dut = self.dut
         events = unpack(tuple((name, 1) for name in EVENT_NAMES), int(dut.events_o.value))
@@ -373,6 +384,13 @@ class ServoBench:
             assert got == want, f"cycle {self.cycle}: freq {got}, model {want}"
             self.plant.servo_freq(self.cycle, s.FreqUpdate(m.signed(got["word"], 32), got["epoch"]))
             self.results_seen += 1
+
+        # The PI result of every take, whether or not the decision uses it
+        pi_valid = int(dut.u_pi.freq_valid_o.value)
+        want_pi = self.last_take is not None and self.clocks - self.last_take == FREQ_AFTER_TAKE - 1
+        assert pi_valid == int(want_pi), (
+            f"cycle {self.cycle}: PI frequency valid {pi_valid}, last take in clock {self.last_take}, "
+            f"clock {self.clocks}")
 
         if status is not None:
             got = dict(state=int(dut.state_o.value), loaded=int(dut.filter_loaded_o.value),
