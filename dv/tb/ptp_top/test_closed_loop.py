@@ -59,6 +59,7 @@ SHIFT_2048 = s.FILTER_SHIFT_RESET << 8 | 10
 FOLLOW_UP_AFTER = 64
 DELAY_REQ_AFTER = 256
 TURNAROUND_NS = 200
+RESPONSE_LIMIT = 1_200
 STATUS_AFTER = 120
 
 LOCK_SAMPLES = 64
@@ -147,6 +148,7 @@ class ClosedLoop:
         self.master = Grandmaster(port=m.port_identity(PARENT_ID, PARENT_NUMBER))
         self.master_time = None
         self.sequence = 0
+        self.skipped = 0
         self.records = []
         self.mismatches = []
         self.epoch = 0
@@ -227,6 +229,7 @@ class ClosedLoop:
         # Syncs whose time passed during register accesses are not sent
         while self.next_arrival() < self.env.cycle + 64:
             self.master_time += INTERVAL_CYCLES * CYCLE_NS
+            self.skipped += 1
         send = self.master_time
         self.master_time += INTERVAL_CYCLES * CYCLE_NS
         self.sequence = (self.sequence + 1) & 0xFFFF
@@ -252,7 +255,10 @@ class ClosedLoop:
         reach = self.plant.true_time(egress) + self.path_now()
         response = self.master.delay_resp(self.master.time(reach), self.sequence,
                                           m.port_identity(OWN_ID, OWN_NUMBER))
-        response_cycle = self.plant.cycle_at(reach + TURNAROUND_NS + self.path_now())
+        # The round trip of a path above about 1.2 us is longer than the compressed Sync
+        # interval allows, so its Delay_Resp comes early. No value the core forms changes.
+        response_cycle = min(self.plant.cycle_at(reach + TURNAROUND_NS + self.path_now()),
+                             egress + RESPONSE_LIMIT)
         await self.inject(response_cycle, "rx", master_frame(response))
 
         # Status after the delay sample
@@ -411,7 +417,9 @@ async def core_counter(loop, index):
 async def lock_and_hold(loop, tag, hold=HOLD_SAMPLES):
     locked_at = await loop.run_until_locked()
     start = len(loop.records) - 1
+    skipped = loop.skipped
     await loop.run(hold)
+    assert loop.skipped == skipped, "Syncs skipped while held"
     held = loop.held(start, hold)
     worst = loop.report(tag, locked_at, held)
     LOG.info(f"{tag}: {await core_counter(loop, r.SERVO_STEPS)} servo steps in all")
