@@ -587,3 +587,36 @@ async def enable_written_over_enable(dut):
     assert after == before and bench.counts["state_change"] == changes
     assert int(dut.state_o.value) == s.LOCKED
     bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def disable_at_step_slot(dut):
+    # Q4: ENABLE clear from t + 5, the cycle in which a step of the sample taken
+    # in t reaches the clock. A PI update is still withheld without a count,
+    # while a step is already out, so the clock drops it as stale.
+    bench = await locked_bench(dut)
+    for config in (bench.config, bench.model.config):
+        config.step_in_lock = True
+    await bench.settle(70)
+
+    for offset_ns, steps, withheld, stale in ((40, 0, 1, 0), (50_000, 1, 0, 1)):
+        counters = bench.plant.counters
+        before = (bench.counts["step"], bench.withheld, bench.results_seen)
+        word = bench.plant.freq_word(bench.cycle)
+        await offset_sample(bench, offset_ns)
+        for _ in range(5):
+            await bench.tick()
+        await bench.set_enable(False)
+        await bench.settle()
+        after = bench.plant.counters
+        assert bench.counts["step"] - before[0] == steps
+        assert bench.withheld - before[1] == withheld
+        assert bench.results_seen - before[2] == steps
+        assert after["result_stale"] - counters["result_stale"] == stale
+        assert after["servo_step_applied"] == counters["servo_step_applied"]
+        assert after["servo_freq_applied"] == counters["servo_freq_applied"]
+        assert bench.plant.freq_word(bench.cycle) == word
+        assert int(dut.state_o.value) == s.DISABLED
+        await bench.set_enable(True)
+        await bench.settle(70)
+    bench.check_counts()
