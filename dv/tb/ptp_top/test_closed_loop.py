@@ -2,12 +2,10 @@
 # test_closed_loop.py : whole-core servo lock against an exact grandmaster
 # =============================================================================
 
-import ast
 import logging
 import os
 import random
 import sys
-import xml.etree.ElementTree as tree
 from dataclasses import dataclass
 from fractions import Fraction
 from pathlib import Path
@@ -736,79 +734,3 @@ async def test_p4_disable_with_update_in_flight(dut):
     assert not wrong, "; ".join(wrong)
     assert {"update withheld", "update dropped at the clock"} <= set(outcomes), \
         "no disable met a servo update in flight"
-
-
-# =============================================================================
-# Runner
-# =============================================================================
-
-def cocotb_testcases():
-    names = []
-    for node in ast.parse(Path(__file__).read_text()).body:
-        if isinstance(node, ast.AsyncFunctionDef) and node.name.startswith("test_"):
-            names.append(node.name)
-    return names
-
-
-def build():
-    from cocotb_tools.runner import Verilator
-
-    import sim_options
-
-    class HarnessVerilator(Verilator):
-        # Only the harness ports are needed, and public signals multiply the build
-        def _build_command(self):
-            commands = super()._build_command()
-            first = []
-            for argument in commands[0]:
-                first += ["--public-depth", "1"] if argument == "--public-flat-rw" else [argument]
-            return [first] + list(commands[1:])
-
-    directory = sim_options.build_root() / "ptp_top_closed_loop"
-    runner = HarnessVerilator()
-    rtl = ROOT / "rtl"
-    runner.build(sources=[HERE / "tb_ptp_top.sv"],
-                 hdl_toplevel="tb_ptp_top",
-                 build_args=sim_options.build_args("-F", str(rtl / "sps_ptp_top.f"),
-                                                   "-I" + str(rtl / "common"), "-y", str(rtl / "ptp"),
-                                                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"),
-                 build_dir=directory,
-                 always=False,
-                 timescale=("1ns", "1ps"))
-    return runner, directory
-
-
-def run_case(name):
-    import sim_options
-
-    runner, directory = build()
-    python_path = os.pathsep.join([str(HERE), str(MODEL), os.environ.get("PYTHONPATH", "")])
-    results = runner.test(test_module="test_closed_loop",
-                          hdl_toplevel="tb_ptp_top",
-                          hdl_toplevel_lang="verilog",
-                          testcase=name,
-                          test_dir=directory,
-                          build_dir=directory,
-                          results_xml=str(directory / f"{name}.xml"),
-                          seed=sim_options.seed(),
-                          plusargs=sim_options.plusargs(f"ptp_closed_loop.{name}"),
-                          extra_env={"PYTHONPATH": python_path})
-    failures = []
-    ran = 0
-    for case in tree.parse(results).getroot().iter("testcase"):
-        ran += 1
-        for outcome in ("failure", "error"):
-            element = case.find(outcome)
-            if element is not None:
-                failures.append(f"{case.get('name')}: {element.get('message') or outcome}")
-    assert ran, f"{name} did not run"
-    assert not failures, "; ".join(failures)
-
-
-def pytest_generate_tests(metafunc):
-    if "case" in metafunc.fixturenames:
-        metafunc.parametrize("case", cocotb_testcases())
-
-
-def test_closed_loop(case):
-    run_case(case)
