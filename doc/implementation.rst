@@ -171,7 +171,113 @@ The whole design synthesized after the split (``make synth``) has a worst
 slack of +30.1 ps, 533,480 cells, 113,666 registers, 640 macros and
 263,625 um2, and the gate-level test (``make gate``) passes on its netlist.
 
-3 Open items
+3 PTP core
+==========
+
+The PTP core (sps_ptp_top) is synthesized and laid out as a block of its
+own, from its file list (rtl/sps_ptp_top.f) and its constraints
+(syn/sps_ptp_top.sdc), with the layout configuration of the engine
+(pnr/config.mk) and the same 480 MHz clock. The figures in this section were
+measured on commit 0d3ec94 of the RTL.
+
+The whole core at four ports synthesizes to the figures below
+(``make synth-ptp``).
+
+========================== ================
+Figure                     Value
+========================== ================
+Cells                      148,512
+Registers                  39,639
+Memory macros              8
+Area                       24,941.9 um2
+Worst slack                +121.1 ps
+Layout estimate, derated   -51.5 ps
+========================== ================
+
+The estimate includes the 10% derate of synthesis. Its latest path lies in
+the matcher (``s3_extra_q`` to ``s4_low_q``), which meets the clock when the
+matcher is laid out alone.
+
+3.1 Units laid out
+------------------
+
+At about 148,500 cells the core is above the 40,000 at which a block is
+laid out whole, so each unit is laid out alone at the size it has in the
+core (``make pnr-ptp``). A receive or transmit port takes its port number as
+an input, so one layout of each stands for the four ports. Every unit routed
+with no violation and no open at the first run, and no layout setting was
+changed. The units are listed below with their slack in ps and the verdict
+of the equivalence checker on the routed netlist (``make signoff-ptp``).
+
+================= =========== ====== ======== ============= ============= ================ ===========
+Unit              Synthesized Cells  Area um2 WC setup/hold BC setup/hold Recovery/removal Equivalence
+================= =========== ====== ======== ============= ============= ================ ===========
+sps_ptp_rx_port   8,902       11,031 1,418    460.0 / 16.3  776.7 / 9.0   1224.9 / 25.9    equal
+sps_ptp_tx_port   13,664      16,980 2,226    413.9 / 9.9   776.6 / 9.3   959.1 / 27.6     equal
+sps_ptp_clock     9,677       12,526 1,629    149.3 / 33.4  810.4 / 8.9   995.7 / 27.7     no answer
+sps_ptp_match     8,437       10,394 1,389    303.6 / 21.6  1114.2 / 8.9  1275.7 / 22.7    equal
+sps_ptp_servo     9,968       12,071 1,550    269.7 / 13.0  723.8 / 10.3  1122.6 / 30.9    equal
+sps_ptp_records   31,843      39,454 7,262    587.3 / 27.6  690.7 / 17.5  1020.5 / 25.8    equal
+sps_ptp_regs      21,412      26,638 3,546    500.6 / 13.5  683.8 / 13.1  853.7 / 32.7     equal
+================= =========== ====== ======== ============= ============= ================ ===========
+
+The synthesized cells are those of the unit synthesized alone for its
+layout. The cells after layout include the tap cells and the buffers added
+for hold, and the area includes the macros. The record queue holds the
+eight register files of the core and is the largest unit, at 39,454 cells
+after layout, of which 3,585 are tap and end cap cells.
+
+The equivalence checker gave no answer on the clock within its budget of
+1,800 s (``EQ_WALL``). It left 206 compare points open, all in the next edge
+of the periodic output (``u_perout.target_q`` and ``u_perout.ahead_q``),
+whose logic spans 14,222 gates over 240 inputs and registers. Every other
+compare point of the clock was decided equal.
+
+3.2 Logic of the top
+--------------------
+
+The core's own logic outside its units takes 8,255 cells in the synthesis
+of the whole core. It contains the register stage that selects the messages
+of the slave port for the matcher (two messages of 431 bits, each chosen
+from four ports), the matcher's copy of its configuration, the reset
+synchronizer, the synchronizers of the two external events and the gating
+of the transmit handshakes in reset. This logic is not laid out alone. Its
+latest path has a slack of +982.3 ps in the synthesis of the whole core
+(``make synth-ptp``), and the gate-level test runs through it. It is not
+proved equal to its RTL. The whole synthesized core can only be checked with
+the checker's control rule off, because the reset synchronizer drives the
+resets of every unit, and that check was stopped after 14 minutes without
+an answer.
+
+3.3 Gate-level test
+-------------------
+
+``make gate-ptp`` runs syn/sps_ptp_gate_tb.sv on the netlist of
+``make synth-ptp``, with the platform's cell models and no timing, from
+unknown state. The test makes the checks below.
+
+============================ =================================================
+Check                        Expected
+============================ =================================================
+Control outputs              known in reset and in every cycle after it
+Registers after reset        ID, VERSION, CONFIG and 15 reset values read
+                             with an OKAY response, an unmapped address with
+                             SLVERR
+Transmit paths after reset   one abort beat on each, the first frame on
+                             port 1 dropped and counted in TX_RESET_DROP
+Sync on transmit path 1      leaves unchanged, one record, TX_EVENT of 1
+Sync on receive tap 0        one record, RX_EVENT of 1
+Records                      source, port, domain, type, sequence and source
+                             port as sent, stamp within 50 ns after the time
+                             of the first beat
+============================ =================================================
+
+The test passed. The control outputs were known from the start of reset to
+the end of the run at cycle 291, and each stamp equalled the time of its
+frame's first beat at the port. ``make gate-ptp-rtl`` gives the same result
+on the RTL.
+
+4 Open items
 ============
 
 The regulator and scheduler are laid out only at 64 flows, above the 40,000
@@ -181,3 +287,5 @@ at 512 flows. The router gave 0 and 3,421 violations on two runs of
 one netlist and placement, so a result can differ between runs. A change to
 the RTL of a unit needs its layout and equivalence check to be run again,
 because the figures above hold for the RTL that they were measured on.
+The clock of the PTP core and the core's own logic are not yet proved equal
+to their RTL (Sections 3.1 and 3.2).
