@@ -61,6 +61,7 @@ RESPONSE_LIMIT = 1_200
 STATUS_AFTER = 120
 
 LOCK_SAMPLES = 64
+RELOCK_SAMPLES = 8
 HOLD_SAMPLES = 256
 ERROR_LIMIT = 10
 
@@ -666,17 +667,26 @@ async def test_p4_disable_with_update_in_flight(dut):
     did. For a take in t (the 14th cycle after the Sync's last beat) and a disable with
     command cycle k, the sample is discarded for k <= t, its update withheld for
     k in t + 1 .. t + 10, dropped at the clock for k = t + 11 and used from t + 15 later.
+    Each disable follows a re-enable and the move to LOCKING, so the tested sample is a PI
+    update, never a step.
     """
     loop = await start_loop(dut, ppm=100)
     await loop.run_until_locked()
-    counters = (r.SERVO_SAMPLES, r.RESULT_STALE)
+    counters = (r.SERVO_SAMPLES, r.RESULT_STALE, r.SERVO_STEPS)
     outcomes = {}
     wrong = []
 
     for delay in range(32):
         await loop.registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
         loop.servo.set_enable(True, (await loop.status())["freq"])
-        await loop.run(1)
+
+        # The enable clears the filter, and the first offset formed with the
+        # reloaded filter may be stepped out, so the tested Sync waits for LOCKING
+        for _ in range(RELOCK_SAMPLES):
+            if (await loop.sample()).state in (s.LOCKING, s.LOCKED):
+                break
+        else:
+            raise AssertionError(f"disable {delay} cycles after the Sync: no LOCKING after the enable")
         old = (await loop.status())["freq"]
         before = {index: await core_counter(loop, index) for index in counters}
         first, first_cycle = await snapshot_sys(loop, cycle=True)
@@ -703,6 +713,8 @@ async def test_p4_disable_with_update_in_flight(dut):
                 f"disable {delay} cycles after the Sync: increments fit neither word"
             used = second_cycle - extra // (new - old)
 
+        if after[r.SERVO_STEPS]:
+            wrong.append(f"disable {delay} cycles after the Sync: the tested sample was a step")
         if after[r.SERVO_SAMPLES] == 0:
             outcome = "sample discarded before the take"
         elif used is not None:
