@@ -219,7 +219,14 @@ long-run rate of an uncontended flow is 1/RATE_T exactly, and what is left
 to measure is the departure band. ``make test-rate-long`` runs one flow at
 100 Gb/s for 200 ms of simulated time in sps_shaper_rate_tb, which drives
 the shaper from the simulator, so that its band and drift resolve 0.01 ppm.
-The cycle testbench's run of the same check spans 20 µs at that rate.
+The cycle testbench's run of the same check spans 20 µs at that rate. On
+this revision the run took 88 minutes on the shared machine and gave
+2,000,001 departures over 0.200000 s within -0.186 to 0 ns of the exact
+schedule, a drift of -0.000931 ppm against a resolution of 0.0100 ppm, and
+a 14.32 error of -0.000931 ppm. The departures fall every 100 ns exactly, at
+the requested rate, and the drift is the 14.32 error: the exact schedule of
+the configured rate moves 0.19 ns over the run and stays inside the first
+whole ns.
 
 8 Cover points
 ===============
