@@ -22,7 +22,7 @@ cover: depth 20
 smtbmc bitwuzla
 
 [script]
-read_slang -I rtl/common rtl/ptp/sps_ptp_pkg.sv rtl/ptp/sps_ptp_servo_mul.sv rtl/ptp/sps_ptp_servo_pi.sv rtl/ptp/sps_ptp_servo_step.sv rtl/ptp/sps_ptp_servo.sv sps_ptp_servo_props.sv --top sps_ptp_servo_props
+read_slang -I rtl/common rtl/ptp/sps_ptp_pkg.sv rtl/ptp/sps_ptp_servo_mul.sv rtl/ptp/sps_ptp_servo_pi.sv rtl/ptp/sps_ptp_servo_step.sv rtl/ptp/sps_ptp_servo_control.sv rtl/ptp/sps_ptp_servo_offset.sv rtl/ptp/sps_ptp_servo.sv sps_ptp_servo_props.sv --top sps_ptp_servo_props
 prep -top sps_ptp_servo_props
 
 [files]
@@ -31,5 +31,7 @@ rtl/ptp/sps_ptp_pkg.sv ../rtl/ptp/sps_ptp_pkg.sv
 rtl/ptp/sps_ptp_servo_mul.sv ../rtl/ptp/sps_ptp_servo_mul.sv
 rtl/ptp/sps_ptp_servo_pi.sv ../rtl/ptp/sps_ptp_servo_pi.sv
 rtl/ptp/sps_ptp_servo_step.sv ../rtl/ptp/sps_ptp_servo_step.sv
+rtl/ptp/sps_ptp_servo_control.sv ../rtl/ptp/sps_ptp_servo_control.sv
+rtl/ptp/sps_ptp_servo_offset.sv ../rtl/ptp/sps_ptp_servo_offset.sv
 rtl/ptp/sps_ptp_servo.sv ../rtl/ptp/sps_ptp_servo.sv
 sps_ptp_servo_props.sv

@@ -20,6 +20,8 @@ ptp/sps_ptp_match.sv
 ptp/sps_ptp_servo_mul.sv
 ptp/sps_ptp_servo_pi.sv
 ptp/sps_ptp_servo_step.sv
+ptp/sps_ptp_servo_control.sv
+ptp/sps_ptp_servo_offset.sv
 ptp/sps_ptp_servo.sv
 ptp/sps_ptp_regs_pkg.sv
 ptp/sps_ptp_counters.sv

@@ -61,7 +61,7 @@ UNIT_FILES = {
                     "sps_ptp_regs_events.sv", "sps_ptp_regs_refuse.sv"],
     "ptp_match": ["sps_ptp_match.sv"],
     "ptp_servo": ["sps_ptp_servo.sv", "sps_ptp_servo_mul.sv", "sps_ptp_servo_pi.sv",
-                  "sps_ptp_servo_step.sv"],
+                  "sps_ptp_servo_step.sv", "sps_ptp_servo_control.sv", "sps_ptp_servo_offset.sv"],
 }
 
 # Each block elaborates from its own top and file list

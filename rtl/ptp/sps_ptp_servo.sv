@@ -46,8 +46,6 @@ module sps_ptp_servo
   localparam int unsigned DECIDE_STAGE = 4;
   localparam int unsigned FILTER_STAGE = 5;
   localparam int unsigned LAST_STAGE = 11;
-  localparam int unsigned TAKE_GAP = 64;
-  localparam int unsigned GAP_W = $clog2(TAKE_GAP);
 
   localparam int unsigned HALF_W = CF_W / 2;
   localparam int unsigned CHUNK_W = 16;
@@ -58,8 +56,6 @@ module sps_ptp_servo
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned FILTER_SHIFT_W = 3;
-  localparam int unsigned HOLD_SHIFT = 26;
-  localparam int unsigned ELAPSED_W = SYS_OUT_W - HOLD_SHIFT;
 
   localparam logic signed [CF_W-1:0] NEAR_LIMIT = CF_W'(1) <<< 47;
 
@@ -106,133 +102,52 @@ module sps_ptp_servo
   end
 
   // ===========================================================================
-  // Clear, enable and holdover, in cycles without a sample in processing
+  // Sample take, clear, enable and holdover
   // ===========================================================================
 
-  logic             [EPOCH_W-1:0] epoch_q;
-  logic                           epoch_change;
-  logic                           clear_pending_q;
-  logic                           disable_pending_q;
-  logic                           clear_apply;
-  logic                           disable_apply;
-  logic                           enable_apply;
-  logic                           holdover_cond_q;
-  logic                           holdover_apply;
-  ptp_servo_state_e               control_state;
+  logic             take;
+  logic             take_stale;
+  logic             replaced;
+  logic             stale_drop;
+  ptp_sample_t      wait_sample;
+  logic             clear_apply;
+  logic             disable_apply;
+  logic             enable_apply;
+  ptp_servo_state_e control_state;
+  logic             holdover_apply;
+  logic             holdover_refresh;
+  logic             results_kept;
 
-  assign epoch_change = epoch_i != epoch_q;
-  assign clear_apply = !busy && (clear_i || clear_pending_q);
-  assign disable_apply = !busy && (!cfg_i.enable || disable_pending_q)
-                      && (state_q != SERVO_DISABLED);
-  assign enable_apply = !busy && cfg_i.enable && ((state_q == SERVO_DISABLED) || disable_apply);
-
-  always_comb begin
-    control_state = state_q;
-    if (disable_apply) begin
-      control_state = SERVO_DISABLED;
-    end
-    if (enable_apply) begin
-      control_state = SERVO_UNLOCKED;
-    end
-    if (clear_apply && (control_state != SERVO_DISABLED)) begin
-      control_state = SERVO_UNLOCKED;
-    end
-  end
-
-  assign holdover_apply = !busy && holdover_cond_q
-                       && ((control_state == SERVO_LOCKING) || (control_state == SERVO_LOCKED));
-
-  // A step in flight when the holdover update was sent makes the clock drop
-  // it as stale, so f = i is sent again after every epoch change in HOLDOVER
-  logic holdover_refresh;
-
-  assign holdover_refresh = !busy && epoch_change && (state_q == SERVO_HOLDOVER)
-                         && (control_state == SERVO_HOLDOVER);
-
-  // The results of a sample whose processing saw ENABLE clear are withheld,
-  // even if ENABLE is set again before they are due
-  logic results_kept;
-
-  assign results_kept = cfg_i.enable && !disable_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q           <= '0;
-      clear_pending_q   <= 1'b0;
-      disable_pending_q <= 1'b0;
-    end else begin
-      epoch_q           <= epoch_i;
-      clear_pending_q   <= busy && (clear_i || clear_pending_q);
-      disable_pending_q <= busy && (!cfg_i.enable || disable_pending_q);
-    end
-  end
-
-  // Holdover check on the system time of three cycles before, so that no
-  // stage holds more than one 32-bit carry chain
-  logic [     HALF_W:0] hold_low_q;
-  logic [   HALF_W-1:0] hold_sys_high_q;
-  logic [ELAPSED_W-1:0] hold_elapsed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_low_q      <= '0;
-      hold_sys_high_q <= '0;
-      hold_elapsed_q  <= '0;
-      holdover_cond_q <= 1'b0;
-    end else begin
-      hold_low_q <= {1'b0, sys_time_i[HALF_W-1:0]} - {1'b0, last_sync_q[HALF_W-1:0]};
-      hold_sys_high_q <= sys_time_i[SYS_OUT_W-1:HALF_W];
-      hold_elapsed_q <= {
-        hold_sys_high_q - last_sync_q[SYS_OUT_W-1:HALF_W] - HALF_W'(hold_low_q[HALF_W]),
-        hold_low_q[HALF_W-1:HOLD_SHIFT]
-      };
-      holdover_cond_q <= hold_elapsed_q >= ELAPSED_W'(cfg_i.holdover_timeout);
-    end
-  end
+  sps_ptp_servo_control u_control (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (cfg_i.enable),
+      .holdover_timeout_i(cfg_i.holdover_timeout),
+      .clear_i           (clear_i),
+      .epoch_i           (epoch_i),
+      .sys_time_i        (sys_time_i),
+      .sample_valid_i    (sample_valid_i),
+      .sample_i          (sample_i),
+      .busy_i            (busy),
+      .state_i           (state_q),
+      .last_sync_i       (last_sync_q),
+      .take_o            (take),
+      .take_stale_o      (take_stale),
+      .replaced_o        (replaced),
+      .stale_drop_o      (stale_drop),
+      .wait_o            (wait_sample),
+      .clear_apply_o     (clear_apply),
+      .disable_apply_o   (disable_apply),
+      .enable_apply_o    (enable_apply),
+      .control_state_o   (control_state),
+      .holdover_apply_o  (holdover_apply),
+      .holdover_refresh_o(holdover_refresh),
+      .results_kept_o    (results_kept)
+  );
 
   // ===========================================================================
-  // Waiting sample and take
+  // Configuration at take
   // ===========================================================================
-
-  logic                    wait_valid_q;
-  ptp_sample_t             wait_q;
-  logic        [GAP_W-1:0] gap_q;
-  logic                    wait_kept;
-  logic                    take_ready;
-  logic                    take;
-  logic                    take_stale;
-  logic                    incoming;
-  logic                    replaced;
-  logic                    stale_drop;
-
-  assign wait_kept = wait_valid_q && cfg_i.enable && !clear_i && !epoch_change;
-  assign stale_drop = wait_valid_q && cfg_i.enable && !clear_i && epoch_change;
-  assign take_ready = wait_kept && !busy && (gap_q == '1) && (state_q != SERVO_DISABLED)
-                   && !disable_pending_q && !clear_apply && !disable_apply && !enable_apply;
-  assign take = take_ready && (wait_q.epoch == epoch_i);
-  assign take_stale = take_ready && (wait_q.epoch != epoch_i);
-  assign incoming = sample_valid_i && cfg_i.enable;
-  assign replaced = incoming && wait_kept && !take_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_valid_q <= 1'b0;
-      gap_q        <= '1;
-    end else begin
-      wait_valid_q <= incoming || (wait_kept && !take_ready);
-      if (take) begin
-        gap_q <= '0;
-      end else if (gap_q != '1) begin
-        gap_q <= gap_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (incoming) begin
-      wait_q <= sample_i;
-    end
-  end
 
   // A sample is processed with the configuration of its take cycle, so a
   // write during the processing acts from the next sample on
@@ -286,8 +201,8 @@ module sps_ptp_servo
   logic                           wait_sync;
   logic                           wait_negative;
 
-  assign wait_sync     = wait_q.kind == SAMPLE_SYNC;
-  assign wait_negative = wait_q.value[CF_W-1];
+  assign wait_sync     = wait_sample.kind == SAMPLE_SYNC;
+  assign wait_negative = wait_sample.value[CF_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,13 +219,13 @@ module sps_ptp_servo
   // A delay sample is compared with the filter, a sync sample with D
   always_ff @(posedge clk_i) begin
     if (take) begin
-      kind_q         <= wait_q.kind;
-      far_q          <= wait_q.far;
-      far_sec_q      <= wait_q.far_sec;
-      far_ns_q       <= wait_q.far_ns;
-      sample_epoch_q <= wait_q.epoch;
+      kind_q         <= wait_sample.kind;
+      far_q          <= wait_sample.far;
+      far_sec_q      <= wait_sample.far_sec;
+      far_ns_q       <= wait_sample.far_ns;
+      sample_epoch_q <= wait_sample.epoch;
       negative_q     <= wait_negative;
-      minuend_q      <= (!wait_sync && wait_negative) ? '0 : wait_q.value;
+      minuend_q      <= (!wait_sync && wait_negative) ? '0 : wait_sample.value;
       if (wait_sync && !loaded_q) begin
         subtrahend_q <= CF_W'({cfg_i.initial_delay, {TS_FRAC_W{1'b0}}});
       end else begin
@@ -320,85 +235,39 @@ module sps_ptp_servo
   end
 
   // ===========================================================================
-  // Stages 1 and 2: offset (or delay less filter) and its negation
+  // Stages 1 to 3: offset, its negation and thresholds
   // ===========================================================================
 
-  logic [HALF_W:0] difference_low_q;
-  logic [HALF_W:0] negation_low_q;
-  logic [CF_W-1:0] difference_q;
-  logic [CF_W-1:0] negation_q;
-
-  always_ff @(posedge clk_i) begin
-    if (stage_q[1]) begin
-      difference_low_q <= {1'b0, minuend_q[HALF_W-1:0]} - {1'b0, subtrahend_q[HALF_W-1:0]};
-      negation_low_q   <= {1'b0, subtrahend_q[HALF_W-1:0]} - {1'b0, minuend_q[HALF_W-1:0]};
-    end
-    if (stage_q[2]) begin
-      difference_q <= {
-        minuend_q[CF_W-1:HALF_W] - subtrahend_q[CF_W-1:HALF_W] - HALF_W'(difference_low_q[HALF_W]),
-        difference_low_q[HALF_W-1:0]
-      };
-      negation_q <= {
-        subtrahend_q[CF_W-1:HALF_W] - minuend_q[CF_W-1:HALF_W] - HALF_W'(negation_low_q[HALF_W]),
-        negation_low_q[HALF_W-1:0]
-      };
-    end
-  end
-
-  // ===========================================================================
-  // Stages 2 and 3: thresholds, x beyond t is (t - x < 0) or (x + t < 0)
-  // ===========================================================================
-
-  logic [THRESHOLDS-1:0] above_borrow_q;
-  logic [THRESHOLDS-1:0] below_carry_q;
-  logic [THRESHOLDS-1:0] above_q;
-  logic [THRESHOLDS-1:0] below_q;
-  logic [THRESHOLDS-1:0] above_borrow;
-  logic [THRESHOLDS-1:0] below_carry;
+  logic [    HALF_W-1:0] difference_low;
+  logic [      CF_W-1:0] difference;
+  logic [      CF_W-1:0] negation;
   logic [THRESHOLDS-1:0] above;
   logic [THRESHOLDS-1:0] below;
 
-  always_comb begin
-    for (int t = 0; t < THRESHOLDS; t++) begin
-      logic [HALF_W:0] above_low;
-      logic [HALF_W:0] below_low;
-      logic [HALF_W:0] above_high;
-      logic [HALF_W:0] below_high;
-      above_low = {1'b0, threshold_q[t][15:0], 16'b0} - {1'b0, difference_low_q[HALF_W-1:0]};
-      below_low = {1'b0, difference_low_q[HALF_W-1:0]} + {1'b0, threshold_q[t][15:0], 16'b0};
-      above_high = {17'b0, threshold_q[t][31:16]}
-                 - {difference_q[CF_W-1], difference_q[CF_W-1:HALF_W]}
-                 - (HALF_W + 1)'(above_borrow_q[t]);
-      below_high = {difference_q[CF_W-1], difference_q[CF_W-1:HALF_W]}
-                 + {17'b0, threshold_q[t][31:16]}
-                 + (HALF_W + 1)'(below_carry_q[t]);
-      above_borrow[t] = above_low[HALF_W];
-      below_carry[t] = below_low[HALF_W];
-      above[t] = above_high[HALF_W];
-      below[t] = below_high[HALF_W];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_q[2]) begin
-      above_borrow_q <= above_borrow;
-      below_carry_q  <= below_carry;
-    end
-    if (stage_q[3]) begin
-      above_q <= above;
-      below_q <= below;
-    end
-  end
+  sps_ptp_servo_offset #(
+      .THRESHOLDS(THRESHOLDS)
+  ) u_offset (
+      .clk_i           (clk_i),
+      .stage_i         (stage_q[3:1]),
+      .minuend_i       (minuend_q),
+      .subtrahend_i    (subtrahend_q),
+      .threshold_i     (threshold_q),
+      .difference_low_o(difference_low),
+      .difference_o    (difference),
+      .negation_o      (negation),
+      .above_o         (above),
+      .below_o         (below)
+  );
 
   logic beyond_step;
   logic beyond_lock;
   logic beyond_unlock;
   logic outlier;
 
-  assign beyond_step   = above_q[THR_STEP] || below_q[THR_STEP];
-  assign beyond_lock   = above_q[THR_LOCK] || below_q[THR_LOCK];
-  assign beyond_unlock = above_q[THR_UNLOCK] || below_q[THR_UNLOCK];
-  assign outlier       = above_q[THR_OUTLIER];
+  assign beyond_step   = above[THR_STEP] || below[THR_STEP];
+  assign beyond_lock   = above[THR_LOCK] || below[THR_LOCK];
+  assign beyond_unlock = above[THR_UNLOCK] || below[THR_UNLOCK];
+  assign outlier       = above[THR_OUTLIER];
 
   // ===========================================================================
   // Step value
@@ -415,7 +284,7 @@ module sps_ptp_servo
       .far_sec_i  (far_sec_q),
       .far_ns_i   (far_ns_q),
       .near_load_i(stage_q[3]),
-      .value_i    (negation_q),
+      .value_i    (negation),
       .far_i      (far_q),
       .sec_o      (step_sec),
       .ns_o       (step_ns),
@@ -437,13 +306,13 @@ module sps_ptp_servo
   always_comb begin
     chunk_valid = |stage_q[5:2];
     if (stage_q[2]) begin
-      chunk = difference_low_q[CHUNK_W-1:0];
+      chunk = difference_low[CHUNK_W-1:0];
     end else if (stage_q[3]) begin
-      chunk = difference_q[2*CHUNK_W-1:CHUNK_W];
+      chunk = difference[2*CHUNK_W-1:CHUNK_W];
     end else if (stage_q[4]) begin
-      chunk = difference_q[3*CHUNK_W-1:2*CHUNK_W];
+      chunk = difference[3*CHUNK_W-1:2*CHUNK_W];
     end else begin
-      chunk = difference_q[4*CHUNK_W-1:3*CHUNK_W];
+      chunk = difference[4*CHUNK_W-1:3*CHUNK_W];
     end
   end
 
@@ -628,7 +497,7 @@ module sps_ptp_servo
 
   always_ff @(posedge clk_i) begin
     if (stage_q[3]) begin
-      filter_move_q <= $signed(difference_q) >>> filter_shift_q;
+      filter_move_q <= $signed(difference) >>> filter_shift_q;
     end
     if (stage_q[4]) begin
       filter_low_q <= {1'b0, filter_q[HALF_W-1:0]} + {1'b0, filter_move_q[HALF_W-1:0]};
@@ -685,7 +554,7 @@ module sps_ptp_servo
       end
 
       if (decide && (kind_q == SAMPLE_SYNC) && !far_q) begin
-        offset_q <= difference_q;
+        offset_q <= difference;
         delay_q  <= subtrahend_q;
       end
 
@@ -792,7 +661,7 @@ module sps_ptp_servo
   // Only positive outliers are rejected
   logic unused_outlier;
 
-  assign unused_outlier = below_q[THR_OUTLIER];
+  assign unused_outlier = ^{below[THR_OUTLIER], difference_low[HALF_W-1:CHUNK_W]};
 
   // ===========================================================================
   // Assertions
@@ -811,8 +680,6 @@ module sps_ptp_servo
               ($signed(integral_q) <= $signed(FREQ_W'(FREQ_MAX_LIMIT)))
               && ($signed(integral_q) >= -$signed(FREQ_W'(FREQ_MAX_LIMIT))))
   `SPS_ASSERT(a_servo_one_in_processing, $onehot0(stage_q))
-  `SPS_ASSERT(a_servo_take_idle, take |-> !busy)
-  `SPS_ASSERT(a_servo_take_gap, take |=> !take [* (TAKE_GAP - 1)])
   `SPS_ASSERT(a_servo_state_known,
               (state_q == SERVO_DISABLED) || (state_q == SERVO_UNLOCKED)
               || (state_q == SERVO_LOCKING) || (state_q == SERVO_LOCKED)

@@ -20,6 +20,8 @@ SOURCES = [
     "rtl/ptp/sps_ptp_servo_mul.sv",
     "rtl/ptp/sps_ptp_servo_pi.sv",
     "rtl/ptp/sps_ptp_servo_step.sv",
+    "rtl/ptp/sps_ptp_servo_control.sv",
+    "rtl/ptp/sps_ptp_servo_offset.sv",
     "rtl/ptp/sps_ptp_servo.sv",
     "formal/sps_ptp_servo_sva.sv",
 ]
