@@ -99,13 +99,24 @@ module sps_ptp_counters
   // Assertions
   // ===========================================================================
 
+`ifdef SPS_ASSERTIONS_ON
+  logic [CORE_COUNTERS-1:0] core_full;
+
+  always_comb begin
+    for (int unsigned index = 0; index < CORE_COUNTERS; index++) begin
+      core_full[index] = (core_count_q[index] == '1);
+    end
+  end
+`endif
+
   // verilog_format: off
   `SPS_ASSERT(a_counters_one_clear, $onehot0({port_clear_i, core_clear_i}))
-  `SPS_ASSERT(a_counters_saturate, core_count_q[0] == '1 && !core_clear_i[0]
-                                   |=> core_count_q[0] == '1)
+  `SPS_ASSERT(a_counters_saturate, (core_full & ~core_clear_i) != '0
+                                   |=> (core_full & $past(core_full & ~core_clear_i))
+                                       == $past(core_full & ~core_clear_i))
 
   `SPS_COVER(c_counters_clear_event, (core_clear_i & core_event_i) != '0)
-  `SPS_COVER(c_counters_saturated, core_count_q[0] == '1 && core_event_i[0])
+  `SPS_COVER(c_counters_saturated, (core_full & core_event_i) != '0)
 
   // verilog_format: on
 
