@@ -145,7 +145,7 @@ coverage:
 
 # One-line faults of the table in dv/mutants, each against the test named in
 # its row. Every unit's share runs.
-MUTANT_UNITS ?= ingress merge playout shaper egress regs
+MUTANT_UNITS ?= ingress merge playout shaper egress regs ptp_clock ptp_ports ptp_records ptp_match ptp_servo
 MUTANT_JOBS  ?= $(NPROC)
 
 mutants:
