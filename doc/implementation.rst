@@ -227,11 +227,12 @@ for hold, and the area includes the macros. The record queue holds the
 eight register files of the core and is the largest unit, at 39,454 cells
 after layout, of which 3,585 are tap and end cap cells.
 
-The equivalence checker gave no answer on the clock within its budget of
-1,800 s (``EQ_WALL``). It left 206 compare points open, all in the next edge
-of the periodic output (``u_perout.target_q`` and ``u_perout.ahead_q``),
-whose logic spans 14,222 gates over 240 inputs and registers. Every other
-compare point of the clock was decided equal.
+The equivalence checker gave no answer on the clock, within its budget of
+1,800 s in ``make signoff-ptp`` and again within 3,000 s
+(``make equiv-ptp-unit/sps_ptp_clock EQ_WALL=3000``). Both runs left the
+same 206 compare points undecided, all in the next edge of the periodic
+output (``u_perout.target_q`` and ``u_perout.ahead_q``), whose logic spans
+14,222 gates over 240 inputs and registers.
 
 3.2 Logic of the top
 --------------------
