@@ -6,8 +6,11 @@ The architecture of the PTP core was reviewed before design work began,
 from the requirements and the architecture alone. Concrete cases were worked
 through it step by step, among them operations that meet on the same state,
 errors, resets in mid-operation and changes of mode, and its budgets were
-recomputed. Each fault below was shown with a failing case, and the
-architecture was changed. The fixes are specified in the PTP core interface
+recomputed. Rows P1 to P10 come from that review. Rows Q1 to Q8 come from a
+second review of the architecture as built, whose changes from the first
+plan are described in the PTP core architecture. Each fault below was shown with a failing case, and the
+architecture was changed or, where the hardware already behaved soundly, its
+rule was stated. The fixes are specified in the PTP core interface
 specification. The last column names the tests and proofs that cover each
 finding.
 
@@ -71,7 +74,9 @@ finding.
      - Servo testbench: software_set_during_step, disable_during_update. Clock
        testbench: test_servo_results,
        test_software_and_servo_step_in_one_cycle. Top level:
-       test_p4_software_set_with_sample_in_servo. No formal property yet
+       test_p4_software_set_with_sample_in_servo,
+       test_p4_disable_with_update_in_flight. Proof: sps_ptp_servo (no
+       result applied after an epoch change)
    * - P5
      - The core is reset alone with a four-beat frame in flight. Beats 0 and
        1 left, beat 2 was lost, and after release beat 3 passed as a new
@@ -82,7 +87,8 @@ finding.
        ``tlast`` and first sends one abort beat (``tlast`` and ``tuser``
        high). The receive tap ignores beats up to the first ``tlast``.
      - Port testbenches: test_reset_mid_frame (transmit),
-       test_reset_first_frame (receive). No top-level test yet
+       test_reset_first_frame (receive). Top level:
+       reset_mid_frame_every_port
    * - P6
      - A system time kept in 48.16 adds 136,533 units per cycle for
        2.0833333 ns and runs 2.4 ppm slow against the ToD, 0.21 s per day,
