@@ -178,7 +178,8 @@ The PTP core (sps_ptp_top) is synthesized and laid out as a block of its
 own, from its file list (rtl/sps_ptp_top.f) and its constraints
 (syn/sps_ptp_top.sdc), with the layout configuration of the engine
 (pnr/config.mk) and the same 480 MHz clock. The figures in this section were
-measured on commit 0d3ec94 of the RTL.
+measured on commit 0d3ec94 of the RTL, except where a table gives another
+commit.
 
 The whole core at four ports synthesizes to the figures below
 (``make synth-ptp``).
@@ -206,20 +207,27 @@ laid out whole, so each unit is laid out alone at the size it has in the
 core (``make pnr-ptp``). A receive or transmit port takes its port number as
 an input, so one layout of each stands for the four ports. Every unit routed
 with no violation and no open at the first run, and no layout setting was
-changed. The units are listed below with their slack in ps and the verdict
-of the equivalence checker on the routed netlist (``make signoff-ptp``).
+changed.
 
-================= =========== ====== ======== ============= ============= ================ ===========
-Unit              Synthesized Cells  Area um2 WC setup/hold BC setup/hold Recovery/removal Equivalence
-================= =========== ====== ======== ============= ============= ================ ===========
-sps_ptp_rx_port   8,902       11,031 1,418    460.0 / 16.3  776.7 / 9.0   1224.9 / 25.9    equal
-sps_ptp_tx_port   13,664      16,980 2,226    413.9 / 9.9   776.6 / 9.3   959.1 / 27.6     equal
-sps_ptp_clock     9,677       12,526 1,629    149.3 / 33.4  810.4 / 8.9   995.7 / 27.7     no answer
-sps_ptp_match     8,437       10,394 1,389    303.6 / 21.6  1114.2 / 8.9  1275.7 / 22.7    equal
-sps_ptp_servo     9,968       12,071 1,550    269.7 / 13.0  723.8 / 10.3  1122.6 / 30.9    equal
-sps_ptp_records   31,843      39,454 7,262    587.3 / 27.6  690.7 / 17.5  1020.5 / 25.8    equal
-sps_ptp_regs      21,412      26,638 3,546    500.6 / 13.5  683.8 / 13.1  853.7 / 32.7     equal
-================= =========== ====== ======== ============= ============= ================ ===========
+The clock, the matcher, the servo and the registers changed after their
+first layout at 0d3ec94. They were laid out again on commit 5bf11a3, two at
+a time on two cores each (``make pnr-ptp-unit/<unit>``), and their routed
+netlists checked again (``make equiv-ptp-unit/<unit>``). The other three
+units are unchanged since 0d3ec94. The units are listed below with their
+slack in ps, the verdict of the equivalence checker on the routed netlist
+(``make signoff-ptp``) and the commit of the RTL that they were measured on.
+
+================= ======= =========== ====== ======== ============= ============= ================ ===========
+Unit              Commit  Synthesized Cells  Area um2 WC setup/hold BC setup/hold Recovery/removal Equivalence
+================= ======= =========== ====== ======== ============= ============= ================ ===========
+sps_ptp_rx_port   0d3ec94 8,902       11,031 1,418    460.0 / 16.3  776.7 / 9.0   1224.9 / 25.9    equal
+sps_ptp_tx_port   0d3ec94 13,664      16,980 2,226    413.9 / 9.9   776.6 / 9.3   959.1 / 27.6     equal
+sps_ptp_clock     5bf11a3 10,006      12,839 1,672    172.0 / 14.8  825.1 / 8.9   1046.6 / 38.3    no answer
+sps_ptp_match     5bf11a3 8,352       10,295 1,388    302.4 / 18.8  720.6 / 9.7   1143.2 / 27.3    equal
+sps_ptp_servo     5bf11a3 10,691      12,829 1,654    296.4 / 17.4  725.7 / 10.4  1145.5 / 28.6    equal
+sps_ptp_records   0d3ec94 31,843      39,454 7,262    587.3 / 27.6  690.7 / 17.5  1020.5 / 25.8    equal
+sps_ptp_regs      5bf11a3 21,412      26,547 3,541    540.8 / 10.6  729.0 / 10.7  842.8 / 32.4     equal
+================= ======= =========== ====== ======== ============= ============= ================ ===========
 
 The synthesized cells are those of the unit synthesized alone for its
 layout. The cells after layout include the tap cells and the buffers added
@@ -227,12 +235,21 @@ for hold, and the area includes the macros. The record queue holds the
 eight register files of the core and is the largest unit, at 39,454 cells
 after layout, of which 3,585 are tap and end cap cells.
 
-The equivalence checker gave no answer on the clock, within its budget of
-1,800 s in ``make signoff-ptp`` and again within 3,000 s
+At 5bf11a3 the clock synthesized alone has a worst slack of -22.1 ps, on
+one path from the input ``perout_cfg_i`` to ``u_perout.target_q``. It is
+laid out all the same, and its routed netlist meets the clock with
++172.0 ps at the slow corner.
+
+The equivalence checker gave no answer on the clock. At 0d3ec94 it ran out
+of its budget of 1,800 s in ``make signoff-ptp`` and again of 3,000 s
 (``make equiv-ptp-unit/sps_ptp_clock EQ_WALL=3000``). Both runs left the
 same 206 compare points undecided, all in the next edge of the periodic
 output (``u_perout.target_q`` and ``u_perout.ahead_q``), whose logic spans
-14,222 gates over 240 inputs and registers.
+14,222 gates over 240 inputs and registers. At 5bf11a3 it ran out of its
+budget of 1,800 s once more (``make equiv-ptp-unit/sps_ptp_clock``) and
+left 206 compare points undecided, each spanning up to 14,460 gates over
+240 inputs and registers. The clock is therefore not proved equal to its
+RTL at either commit.
 
 3.2 Logic of the top
 --------------------
