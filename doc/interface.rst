@@ -58,6 +58,10 @@ bits count the wraps of the 48-bit integer part since reset, so ``now`` keeps
 increasing and stored times never wrap. ``now`` is zero in reset and in the
 first cycle after it. At 480 MHz it advances by 2 or 3 in each cycle.
 
+When ``sys_time_i`` comes from the PTP core (``sps_ptp_top``), the engine
+must be reset whenever the core is, because the core's reset sets its system
+time to zero.
+
 Times in this specification are values of ``now`` in nanoseconds. The
 arrival time of a frame is ``now`` in the cycle of its first beat.
 
@@ -130,7 +134,7 @@ s_axil_awprot_i    in  3     Ignored
 s_axil_awvalid_i   in  1     Register write address valid
 s_axil_awready_o   out 1     Register write address ready
 s_axil_wdata_i     in  32    Register write data
-s_axil_wstrb_i     in  4     Ignored
+s_axil_wstrb_i     in  4     Write strobes (Section 4.2)
 s_axil_wvalid_i    in  1     Register write data valid
 s_axil_wready_o    out 1     Register write data ready
 s_axil_bresp_o     out 2     Register write response, OKAY or SLVERR
@@ -342,7 +346,9 @@ where r is the flow's highest packet rate in packets per ns, skew is the
 largest difference in delay between the two legs, and latency is the write
 latency plus the read latency of the packet memory, all in ns. The 2 covers
 the two packets that the regulator buffer may hold (Section 12.1). A smaller
-ring drops packets as too far while a released packet waits in the shaper.
+ring drops packets as too far while a released packet waits in the shaper. A
+run of K such packets with ext − H ≥ N can also resync the flow (Section
+9.4), after which packets can leave out of RTP sequence order.
 
 4.4 Flow commands
 -----------------
@@ -589,10 +595,10 @@ an 802.1Q tag whose EtherType after the tag is 0x8100 again fails row 2.
 Each leg stores the datagrams of its frames, without the L2 header and without
 padding, in a leg buffer of 512 beats of 64 bytes, each datagram from the
 start of a beat. A datagram occupies ⌈TL/64⌉ beats from its first beat until
-the buffer writer has copied it to the packet memory or dropped it. For each
-good frame a descriptor, holding the leg, the key, seq, ts, ssrc, TL and the
-arrival time, enters the leg's descriptor queue of 256 entries at the frame's
-last beat.
+the buffer writer has read its last beat from the leg buffer, or has dropped
+it. For each good frame a descriptor, holding the leg, the key, seq, ts, ssrc,
+TL and the arrival time, enters the leg's descriptor queue of 256 entries at
+the frame's last beat.
 
 8 Flow lookup
 =============
@@ -619,8 +625,10 @@ holds the key. A descriptor that matches no entry is a miss. It is counted in
 RXC_LOOKUP_MISS of its leg and dropped.
 
 The lookup takes one descriptor per cycle. The descriptors of one leg are
-taken in the order of their frames. When both legs have a descriptor waiting,
-the legs alternate.
+taken in the order of their frames. A descriptor reaches the lookup 6 cycles
+after the last beat of its frame on either leg, or later when earlier
+descriptors of its leg are still waiting. When both legs have a descriptor
+waiting, the legs alternate.
 
 8.3 Staging and commit
 ----------------------

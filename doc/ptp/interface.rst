@@ -34,7 +34,9 @@ The number of ports is the parameter PORTS, 1 to 8 (default 4). In this
 document P stands for PORTS, and p for a port number from 0 to P − 1. The
 core is independent of the protection switching engine (``sps_top``) of this
 repository. Its ``sys_time_o`` has the format of the engine's ``sys_time_i``,
-so the two blocks can be connected.
+so the two blocks can be connected. The engine's time must not decrease, and
+a reset of the core sets the system time to zero, so an engine fed from the
+core must be reset whenever the core is.
 
 2 Clock, reset and time
 =======================
@@ -169,7 +171,8 @@ tx_out_axis_tuser_o   out P       Transmit error flag to the MAC
 tx_out_axis_tvalid_o  out P       Transmit beat valid to the MAC
 tx_out_axis_tready_i  in  P       Transmit ready from the MAC
 ext_event_i           in  2       External event inputs, asynchronous,
-                                  active on the rising edge
+                                  active on the rising edge, pulse and
+                                  gap widths in Section 7.7
 pps_o                 out 1       Pulse per second
 perout_o              out 1       Periodic output
 ptp_time_o            out 78      ToD of the cycle, seconds in bits 77:30 and
@@ -869,8 +872,9 @@ target's fraction of a nanosecond being remainder / DEN. A firing raises
 ``perout_o`` in cycle c for PEROUT_WIDTH cycles, c to c + PEROUT_WIDTH − 1,
 sets IRQ_STATUS bit PEROUT_FIRED and advances the target as follows:
 
-1. remainder = remainder + NUM. If the result is DEN or more, DEN is
-   subtracted and one nanosecond is carried.
+1. When NUM is not zero, remainder = remainder + NUM, and if the result is
+   DEN or more, DEN is subtracted and one nanosecond is carried. With NUM = 0
+   nothing is carried, whatever DEN, and the period is PEROUT_PERIOD_NS.
 2. ns = ns + period ns + carry, and sec = sec + period seconds, normalized to
    ns in [0, 10^9), where the period seconds and period ns are
    PEROUT_PERIOD_NS split at multiples of 10^9.
@@ -895,7 +899,10 @@ stepped ToD.
 7.7 External events
 -------------------
 
-Each external event input passes a two-flop synchronizer. An event of input
+Each external event input passes a two-flop synchronizer. An input must stay
+high for at least two ``clk_i`` periods and then low for at least two. A
+shorter pulse can be missed, and two pulses with a shorter low time between
+them can be merged, in both cases without a count. An event of input
 n is the first cycle c in which the synchronizer output is high after a cycle
 in which it was low. For an input that rises in cycle c_in, synchronous to
 ``clk_i``, c is c_in + 2. An event on an input whose ENABLE bit in EXT_CTRL
@@ -1287,10 +1294,11 @@ passed since it took the previous one, its state is not DISABLED and no
 clear, enable or disable is waiting to be applied (Section 12.8). It counts
 the sample in SERVO_SAMPLES. A sample stays in processing for 11 cycles
 after its take, and the servo is idle otherwise. In a cycle in which the
-epoch changes, the waiting sample is dropped and counted in SAMPLE_STALE,
-and a sample whose epoch differs from E(t) is dropped at the take and
-counted the same way. While ENABLE is clear the servo discards the samples
-that arrive, without a count.
+epoch changes, the waiting sample is dropped and counted in SAMPLE_STALE. A
+sample whose epoch differs from E(t) is dropped at the take. It is counted in
+SAMPLE_STALE alone, not in SERVO_SAMPLES, and starts no 64-cycle spacing.
+The servo discards, without a count, a sample that arrives in a cycle in
+which ENABLE is clear (Section 12.8).
 
 A sample taken in cycle t is processed with the values that SERVO_KP,
 SERVO_KI, GAIN_SHIFT, FILTER_SHIFT, STEP_THRESHOLD, LOCK_THRESHOLD,
@@ -1401,7 +1409,8 @@ for that sample.
 
 The servo checks the holdover timeout in every cycle h in which it is idle,
 after the clear, enable or disable applied in h and before the take of h.
-The check uses ``sys_time_o`` of cycle h − 3, written S(h − 3). In LOCKING
+The check uses ``sys_time_o`` of cycle h − 3, written S(h − 3), and the
+HOLDOVER_TIMEOUT written with a command cycle before h. In LOCKING
 or LOCKED, when
 
     (S(h − 3) − last_sync_time) mod 2^64 ≥ HOLDOVER_TIMEOUT × 2^26
@@ -1445,6 +1454,14 @@ the clock's current frequency word W (the one software wrote) clamped to
 [−M, M], and sets lock_run = beyond_run = 0. A write of ENABLE = 1 while
 ENABLE is set, such as one that changes STEP_IN_LOCK, leaves the state, the
 filter and i unchanged.
+
+ENABLE takes its new value in the command cycle k of the write, and the
+servo applies an enable or disable in that cycle when it is idle, so the new
+state holds from cycle k + 1. No sample is taken in cycle k. After an enable,
+a sample that arrives in cycle k or later is kept and can be taken from
+cycle k + 1, and one that arrived before k has been discarded. A disable
+discards the waiting sample in cycle k and every sample that arrives from
+cycle k on.
 
 A clear, enable or disable that arrives while a sample is in processing
 waits until the processing ends, and the sample finishes normally, with its
@@ -1570,6 +1587,23 @@ or resource, or states that their order is free.
    * - A write to a counter and an event of it in the same cycle
      - The counter is cleared and the event is counted, so the counter reads
        1.
+   * - A read of a counter and an event of it
+     - The read returns the count of cycle R − 1, where R is the cycle in
+       which ``s_axil_rvalid_o`` of the read rises. A read includes the
+       events below when R is at least the cycle given, and an earlier read
+       never includes them:
+
+       - t + 4: SERVO_SAMPLES, SAMPLE_REPLACED or SAMPLE_STALE of a sample
+         taken, arriving or dropped in cycle t.
+       - t + 8: FAR_SAMPLES, DELAY_OUTLIER, DELAY_NEGATIVE or SERVO_STEPS of
+         a sample taken in cycle t.
+       - k + 3: SW_STEPS of a SET or STEP with command cycle k.
+       - k + 4: RESULT_STALE or STEP_OVERRIDDEN of a result that reaches the
+         clock in cycle k.
+       - e + 3: a record dropped at its source queue in cycle e.
+
+       A port or matcher event is likewise included from the third cycle
+       after its unit signals it, a cycle that this datasheet does not fix.
    * - An event that sets an IRQ_STATUS bit and a write of 1 that clears it,
        in the same cycle
      - The bit stays set.
