@@ -169,6 +169,10 @@ module sps_ptp_servo_props
   a_servo_no_freq_after_change : assert property (@(posedge clk_i)
     !rst_ni || !freq_applied || holdover_update || !moved);
 
+  // A step is counted exactly when it is sent
+  a_servo_step_event : assert property (@(posedge clk_i)
+    !rst_ni || (events.step == step_valid));
+
   // Invariants that close the induction: one sample in processing, results
   // at fixed stages with the epoch of the take, and at most one change per
   // cycle since it

@@ -1469,8 +1469,10 @@ state, filter, i and f. Its results are withheld when ENABLE is clear in
 any cycle of the processing before they are due, even if ENABLE is set
 again in time. For a sample taken in cycle t, the step is withheld when
 ENABLE is clear in any cycle from t + 1 to t + 4, and the frequency update
-when it is clear in any cycle from t + 1 to t + 10. A withheld result is
-not counted. A result that reaches the clock in a cycle in which ENABLE is
+when it is clear in any cycle from t + 1 to t + 10. A withheld step is not
+counted in SERVO_STEPS and does not set SERVO_STEP. The counts and status
+bits of the processing itself (FAR_SAMPLES, DELAY_OUTLIER, DELAY_NEGATIVE,
+SERVO_STATE and SERVO_UNLOCK) are raised as for any other sample. A result that reaches the clock in a cycle in which ENABLE is
 clear is dropped there (Section 12.9).
 
 12.9 Results at the clock

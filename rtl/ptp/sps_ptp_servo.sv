@@ -650,7 +650,7 @@ module sps_ptp_servo
       events_q.delay_outlier   <= decide && event_outlier;
       events_q.delay_negative  <= decide && event_negative;
       events_q.far_sample      <= decide && event_far;
-      events_q.step            <= decide && decide_step;
+      events_q.step            <= decide && decide_step && results_kept;
       events_q.state_change    <= (state_d != state_q) || (disable_apply && enable_apply);
       events_q.unlock          <= decide && event_unlock;
     end
@@ -691,6 +691,7 @@ module sps_ptp_servo
   `SPS_ASSERT(a_servo_freq_epoch,
               freq_valid_o && !freq_holdover_q |-> freq_o.epoch == sample_epoch_q)
   `SPS_ASSERT(a_servo_step_ns, step_valid_o |-> step_o.ns < NS_PER_SEC)
+  `SPS_ASSERT(a_servo_step_event, events_o.step == step_valid_o)
   `SPS_ASSERT(a_servo_disabled_idle, (state_q == SERVO_DISABLED) |-> !busy && !take)
   `SPS_ASSERT(a_servo_refresh_word, holdover_refresh |-> freq_word_q == integral_q)
   `SPS_ASSERT(a_servo_no_result_disabled, step_valid_o || (freq_valid_o && !freq_holdover_q)

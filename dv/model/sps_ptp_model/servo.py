@@ -491,7 +491,8 @@ class ServoCycles:
 
     presented lists every result in the cycle it reached the clock, withheld the results
     of samples whose processing saw ENABLE clear, and counters the servo events, one per
-    name and cycle.
+    name and cycle. A step event is raised in the cycle the step reaches the clock, so a
+    withheld step is not counted.
     """
 
     def __init__(self, config=None):
@@ -537,6 +538,8 @@ class ServoCycles:
             result = entry.result
             if entry.take is None:
                 result = FreqUpdate(result.word, epoch)
+            elif isinstance(result, Step):
+                events.add("step")
             presented.append(result)
             self.presented.append((cycle, result))
 
@@ -585,7 +588,7 @@ class ServoCycles:
                 and servo.state != DISABLED):
             stale = wrap(servo.waiting.epoch, EPOCH_W) != epoch
             results = servo.take(sys_time, epoch)
-            events |= servo.events
+            events |= servo.events - {"step"}
             if not stale:
                 self.last_take = cycle
                 for result in results:

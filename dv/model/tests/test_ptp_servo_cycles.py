@@ -149,7 +149,7 @@ def test_step_withheld_only_before_it_is_due(fall):
     presented = [result for results in bench.results.values() for result in results]
     assert len(presented) == int(fall == s.STEP_AFTER_TAKE)
     assert len(bench.unit.withheld) == int(fall < s.STEP_AFTER_TAKE)
-    assert bench.unit.counters["step"] == 1
+    assert bench.unit.counters["step"] == int(fall == s.STEP_AFTER_TAKE)
 
 
 # =============================================================================

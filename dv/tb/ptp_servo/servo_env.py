@@ -258,12 +258,15 @@ class ServoBench:
         applied = False
 
         # Results of a sample whose processing sees ENABLE clear are withheld;
-        # one due in this cycle is judged by the clock
+        # one due in this cycle is judged by the clock. The model counted its
+        # step at the take, so a withheld step is taken back off the count.
         if not self.enable:
-            kept = deque(entry for entry in self.expected
-                         if entry.holdover or entry.cycle <= self.clocks)
-            self.withheld += len(self.expected) - len(kept)
-            self.expected = kept
+            withheld = [entry for entry in self.expected
+                        if not entry.holdover and entry.cycle > self.clocks]
+            self.expected = deque(entry for entry in self.expected
+                                  if entry.holdover or entry.cycle <= self.clocks)
+            self.model_counts["step"] -= sum(entry.kind == "step" for entry in withheld)
+            self.withheld += len(withheld)
 
         # Clear and enable, held back while a sample is in processing
         if busy:

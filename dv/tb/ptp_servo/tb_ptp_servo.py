@@ -7,8 +7,8 @@ import random
 import cocotb
 
 import sim_options
-from servo_env import (NS, OTHER_PARENT, SECOND, ServoBench, default_config, lock_figures, m,
-                       s)
+from servo_env import (NS, OTHER_PARENT, SECOND, STEP_AFTER_TAKE, ServoBench, default_config,
+                       lock_figures, m, s)
 from sps_ptp_model.plant import Tod
 
 # Every test fails after WATCHDOG_CYCLES clocks, so that a wait for the design
@@ -617,6 +617,44 @@ async def disable_at_step_slot(dut):
         assert after["servo_freq_applied"] == counters["servo_freq_applied"]
         assert bench.plant.freq_word(bench.cycle) == word
         assert int(dut.state_o.value) == s.DISABLED
+        await bench.set_enable(True)
+        await bench.settle(70)
+    bench.check_counts()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def disable_before_step(dut):
+    # ENABLE clear in t + d after a take in t that steps by -500 us. Up to
+    # t + 4 the step is withheld and raises no step event. From t + 5 it is
+    # sent and counted, and the clock drops it as stale.
+    bench = ServoBench(dut, config=default_config(initial_delay=800))
+    await bench.start()
+    await bench.settle(70)
+
+    for delay in range(1, STEP_AFTER_TAKE + 1):
+        sent = int(delay == STEP_AFTER_TAKE)
+        assert bench.model.state == s.UNLOCKED and not bench.model.loaded
+        counts = dict(bench.counts)
+        model_counts = dict(bench.model_counts)
+        counters = dict(bench.plant.counters)
+        withheld = bench.withheld
+        epoch = bench.plant.epoch(bench.cycle)
+
+        await bench.deliver(m.Sample(m.SAMPLE_SYNC, False, (800 + 500_000) * NS, None, None,
+                                     epoch))
+        for _ in range(delay):
+            await bench.tick()
+        await bench.set_enable(False)
+        await bench.settle()
+
+        assert bench.counts["step"] - counts["step"] == sent, f"ENABLE clear in t + {delay}"
+        assert bench.model_counts["step"] - model_counts["step"] == sent
+        assert bench.withheld - withheld == 1 - sent
+        assert bench.plant.counters["result_stale"] - counters["result_stale"] == sent
+        assert bench.plant.counters["servo_step_applied"] == counters["servo_step_applied"]
+        assert bench.plant.epoch(bench.cycle) == epoch
+        assert int(dut.state_o.value) == s.DISABLED
+
         await bench.set_enable(True)
         await bench.settle(70)
     bench.check_counts()

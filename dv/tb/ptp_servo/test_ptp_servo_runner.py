@@ -32,7 +32,8 @@ TESTS = ["lock_plus_100ppm", "lock_minus_100ppm", "late_delay_req_paths", "holdo
          "random_rules", "stale_at_take", "enable_integral_saturates", "eight_offsets_beyond",
          "outliers_reload_filter", "negative_delay_locked", "frequency_clamp",
          "holdover_refresh_after_step", "holdover_take_near_timeout", "reenable_during_processing",
-         "configuration_at_take", "enable_written_over_enable", "disable_at_step_slot"]
+         "configuration_at_take", "enable_written_over_enable", "disable_at_step_slot",
+         "disable_before_step"]
 
 
 def build_dir():
