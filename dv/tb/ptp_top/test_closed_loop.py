@@ -23,7 +23,7 @@ for path in (str(HERE), str(MODEL)):
     if path not in sys.path:
         sys.path.insert(0, path)
 
-from ptp_env import STREAM_TX_OUT_READY, PtpEnv  # noqa: E402
+from ptp_env import MISC_STEP, STREAM_TX_OUT_READY, PtpEnv  # noqa: E402
 from sps_ptp_model import match as m  # noqa: E402
 from sps_ptp_model import regs as r  # noqa: E402
 from sps_ptp_model import servo as s  # noqa: E402
@@ -647,10 +647,9 @@ async def test_p4_software_set_with_sample_in_servo(dut):
     assert "step dropped at the clock" in outcomes, "no SET met a servo step in flight"
 
 
-def sync_take_cycle(loop, arrival):
+def sync_take_cycle(trace, arrival):
     """Take of a one-step Sync's sample: the message leaves the tap three cycles after
     the last beat, the matcher a cycle later plus nine, and the servo takes it next."""
-    trace = loop.env.trace
     for cycle in range(arrival, arrival + 64):
         beat = trace.rx.get(cycle, {}).get(SLAVE)
         if beat is not None and beat.last:
@@ -699,7 +698,7 @@ async def test_p4_disable_with_update_in_flight(dut):
             marks["disable"] = loop.env.trace.write_resps[-1][0]
 
         record = await loop.sample(during_sync=disable)
-        take = sync_take_cycle(loop, record.cycle)
+        take = sync_take_cycle(loop.env.trace, record.cycle)
         loop.servo.set_enable(False)
         new = (await loop.status())["freq"]
         second, second_cycle = await snapshot_sys(loop, cycle=True)
@@ -746,3 +745,174 @@ async def test_p4_disable_with_update_in_flight(dut):
     assert not wrong, "; ".join(wrong)
     assert {"update withheld", "update dropped at the clock"} <= set(outcomes), \
         "no disable met a servo update in flight"
+
+
+# =============================================================================
+# Disable against a servo step in flight
+# =============================================================================
+
+STEP_OFFSET_NS = 500_000
+INITIAL_DELAY_NS = 800
+CLOCK_START_SEC = 1_700_000_000
+SYNC_AFTER = 48
+SETTLE_AFTER_TAKE = 40
+DISABLE_DELAYS = range(0, 7)
+
+# SERVO_SAMPLES, SERVO_STEPS, RESULT_STALE and applied steps of each outcome
+OUTCOME_COUNTS = {
+    "sample discarded before the take": (0, 0, 0, 0),
+    "step withheld":                    (1, 0, 0, 0),
+    "step dropped at the clock":        (1, 1, 1, 0),
+    "step applied":                     (1, 1, 0, 1),
+}
+
+
+def tod_ns(ptp_time):
+    return (ptp_time >> 30) * SECOND + (ptp_time & ((1 << 30) - 1))
+
+
+def step_ns(step):
+    return m.signed(step.sec, 48) * SECOND + step.ns + Fraction(step.frac, 1 << 32)
+
+
+def datasheet_outcome(delay):
+    """Fate of the step of a sample taken in t for a disable with command cycle t + delay."""
+    if delay <= 0:
+        return "sample discarded before the take"
+    if delay < s.STEP_AFTER_TAKE:
+        return "step withheld"
+    if delay == s.STEP_AFTER_TAKE:
+        return "step dropped at the clock"
+    return "step applied"
+
+
+def model_step_outcome(trace, sync, epoch, enable_cycle, take, disable_cycle):
+    """Counts of the cycle model of the servo, and the steps that the clock applies."""
+    matcher = m.Matcher(m.MatchConfig(domain=0, parent_port=m.port_identity(PARENT_ID, PARENT_NUMBER)))
+    sample = matcher.rx(sync, epoch)
+    assert sample is not None and not sample.far, f"Sync gives no near sample: {matcher.events}"
+    servo = s.ServoCycles(s.ServoConfig(initial_delay=INITIAL_DELAY_NS))
+    presented = []
+    for cycle in range(enable_cycle, take + SETTLE_AFTER_TAKE):
+        enable = cycle < disable_cycle
+        arriving = sample if cycle == take - 1 else None
+        for result in servo.cycle(cycle, enable, epoch, trace.sys_time[cycle], sample=arriving):
+            assert isinstance(result, s.Step), f"unexpected result {result} in cycle {cycle}"
+            presented.append((cycle, result, enable and result.epoch == epoch))
+
+    # A result that reaches the clock while ENABLE is clear is dropped there
+    applied = [step for _, step, kept in presented if kept]
+    counts = (servo.counters["sample_taken"], servo.counters["step"],
+              len(presented) - len(applied), len(applied))
+    return counts, applied
+
+
+async def step_against_disable(env, delay):
+    registers = env.registers
+    trace = env.trace
+    parent = m.port_identity(PARENT_ID, PARENT_NUMBER)
+
+    # Reset and configuration, filter not loaded
+    await env.reset()
+    await registers.clock_set(CLOCK_START_SEC, 0)
+    await registers.port_ctrl(SLAVE, r.RX_ENABLE | r.UDP_IPV4)
+    await registers.set(r.SLAVE_PORT, SLAVE)
+    await registers.set(r.PARENT_ID_HI, PARENT_ID >> 32)
+    await registers.set(r.PARENT_ID_LO, PARENT_ID & 0xFFFF_FFFF)
+    await registers.set(r.PARENT_PORT, PARENT_NUMBER)
+    await registers.set(r.INITIAL_DELAY, INITIAL_DELAY_NS)
+    await registers.set(r.SERVO_CTRL, r.SERVO_ENABLE)
+    enable_cycle = trace.write_resps[-1][0]
+    await env.inject([(env.cycle + 8, "rx", SLAVE, filler_frame(), False)])
+    await env.cycles(32)
+    epoch = await registers.get(r.EPOCH)
+
+    # Latency from issue to command cycle, measured from the phase used for the disable
+    issued = env.cycle + 1
+    await env.wait_cycle(issued)
+    await registers.set(r.IRQ_MASK, 0)
+    latency = trace.write_resps[-1][0] - issued
+
+    # One-step Sync whose origin is 500 us plus the initial delay behind the local time
+    arrival = env.cycle + SYNC_AFTER
+    last = trace.cycles - 1
+    local = tod_ns(trace.ptp_time[last]) + (arrival - last) * CYCLE_NS
+    origin_sec, origin_ns = divmod(int(local) - STEP_OFFSET_NS - INITIAL_DELAY_NS, SECOND)
+    sync = m.PtpMessage(m.MSG_SYNC, 0, False, 0, parent, delay + 1, origin_sec, origin_ns)
+    await env.inject([(arrival, "rx", SLAVE, master_frame(sync), False)])
+    await env.wait_cycle(arrival + 4)
+    take = sync_take_cycle(trace, arrival)
+
+    # Disable with command cycle t + delay
+    issue = take + delay - latency
+    assert env.cycle < issue, f"disable for t + {delay} cannot be issued in time"
+    await env.wait_cycle(issue)
+    await registers.set(r.SERVO_CTRL, 0)
+    disable_cycle = trace.write_resps[-1][0]
+    assert disable_cycle == take + delay, \
+        f"disable landed in cycle {disable_cycle}, not t + {delay} = {take + delay}"
+
+    # Core after the sample
+    await env.wait_cycle(take + SETTLE_AFTER_TAKE)
+    counters = {index: await registers.get(r.core_counter(index))
+                for index in (r.SERVO_SAMPLES, r.SERVO_STEPS, r.RESULT_STALE, r.STEP_OVERRIDDEN,
+                              r.SAMPLE_STALE)}
+    irq_status = await registers.get(r.IRQ_STATUS)
+    epochs = (await registers.get(r.EPOCH) - epoch) % 16
+    words = await registers.read_record()
+    assert words[0] >> 31 & 1 and words[0] >> 20 & 3 == 0 and words[0] & 0xF == m.MSG_SYNC, \
+        f"no receive record of the Sync: word 0 {words[0]:#010x}"
+    sync.stamp, sync.epoch = m.Stamp(words[4] << 32 | words[5], words[6], words[7]), epoch
+
+    # Model and datasheet
+    expected, applied = model_step_outcome(trace, sync, epoch, enable_cycle, take, disable_cycle)
+    outcome = datasheet_outcome(delay)
+    problems = []
+    if expected != OUTCOME_COUNTS[outcome]:
+        problems.append(f"model gives {expected} against the datasheet's {OUTCOME_COUNTS[outcome]}")
+
+    seen = (counters[r.SERVO_SAMPLES], counters[r.SERVO_STEPS], counters[r.RESULT_STALE], epochs)
+    if seen != expected:
+        problems.append(f"SERVO_SAMPLES, SERVO_STEPS, RESULT_STALE, epochs {seen}, model {expected}")
+    if counters[r.STEP_OVERRIDDEN] or counters[r.SAMPLE_STALE]:
+        problems.append(f"STEP_OVERRIDDEN {counters[r.STEP_OVERRIDDEN]}, "
+                        f"SAMPLE_STALE {counters[r.SAMPLE_STALE]}")
+    step_bit = irq_status >> r.IRQ_SERVO_STEP & 1
+    if step_bit != (expected[1] > 0):
+        problems.append(f"IRQ_STATUS.SERVO_STEP {step_bit} with {expected[1]} steps sent")
+
+    # ToD moves by the nominal increment alone, except at an applied step
+    window = range(take, take + SETTLE_AFTER_TAKE - 1)
+    pulses = sum(trace.misc[cycle] >> MISC_STEP & 1 for cycle in window)
+    jumps = [(cycle + 1, tod_ns(trace.ptp_time[cycle + 1]) - tod_ns(trace.ptp_time[cycle]))
+             for cycle in window]
+    jumps = [(cycle, size) for cycle, size in jumps if size not in (2, 3)]
+    if pulses != len(applied) or len(jumps) != len(applied):
+        problems.append(f"{pulses} ptp_step_o pulses and ToD jumps {jumps}, "
+                        f"{len(applied)} steps applied")
+    elif applied and abs(jumps[0][1] - step_ns(applied[0]) - CYCLE_NS) >= 2:
+        problems.append(f"ToD jumped {jumps[0][1]} ns for a step of {float(step_ns(applied[0])):.3f} ns")
+
+    LOG.info(f"disable in t + {delay}: {outcome} due, core counts {seen}")
+    return outcome, [f"disable in t + {delay}: {problem}" for problem in problems]
+
+
+@cocotb.test()
+async def test_p4_disable_with_step_in_flight(dut):
+    """P4: the servo is disabled while a +500 us offset is being stepped out.
+
+    The disable has command cycle t + 0 to t + 6 for the take in t, each after a reset.
+    A disable in t + 1 to t + 4 withholds the step, so it is neither counted in SERVO_STEPS
+    nor sets SERVO_STEP. In t + 5 the step is sent and dropped at the clock.
+    """
+    env = PtpEnv(dut, seed=random.getrandbits(32))
+    await env.start()
+    due = {}
+    wrong = []
+    for delay in DISABLE_DELAYS:
+        outcome, problems = await step_against_disable(env, delay)
+        due.setdefault(outcome, []).append(delay)
+        wrong += problems
+
+    LOG.info(f"P4 disable against a step, outcomes due: {due}")
+    assert not wrong, "; ".join(wrong)
