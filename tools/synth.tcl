@@ -6,7 +6,7 @@
 # Arguments
 # -----------------------------------------------------------------------------
 
-array set option {-threads 2 -effort medium -parameters {}}
+array set option {-threads 2 -effort medium -parameters {} -blackboxes {}}
 array set option $argv
 foreach name {-top -file_list -sdc -out_dir -platform_dir} {
   if {![info exists option($name)]} {
@@ -102,6 +102,15 @@ set read_args [list -top $top -define SPS_MACROS -ignore_assertions]
 foreach parameter $option(-parameters) {
   lappend read_args -parameter $parameter
 }
+
+# Modules laid out on their own stay instances, with no body. A box is
+# named by its parameters, as the reference of the equivalence check names it.
+foreach module $option(-blackboxes) {
+  lappend read_args -blackbox $module
+}
+if {[llength $option(-blackboxes)] > 0} {
+  lappend read_args -boxes_by_parameters
+}
 foreach dir [lsort -unique $include_dirs] {
   lappend read_args -include $dir
 }
@@ -172,8 +181,13 @@ foreach cell [get_cells *] {
     set unit_macros($instance) 0
     set unit_ends($instance) {}
   }
+  # A black box has no area
+  set area [get_property $cell area]
+  if {$area eq ""} {
+    set area 0.0
+  }
   incr unit_cells($instance)
-  set unit_area($instance) [expr {$unit_area($instance) + [get_property $cell area]}]
+  set unit_area($instance) [expr {$unit_area($instance) + $area}]
   if {[get_property $cell is_macro]} {
     incr unit_macros($instance)
     lappend unit_ends($instance) $cell

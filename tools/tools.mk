@@ -38,11 +38,12 @@ SYNTH_DIR     ?= $(BUILD)/syn/$(SYNTH_TOP)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT  ?= medium
 SYNTH_PARAMS  ?=
+SYNTH_BOXES   ?=
 
 SYNTH_ARGS = -top $(SYNTH_TOP) -file_list $(SYNTH_F) -sdc $(SYNTH_SDC) \
              -out_dir $(SYNTH_DIR) -platform_dir $(PLATFORM_DIR) \
              -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
-             -parameters "$(SYNTH_PARAMS)"
+             -parameters "$(SYNTH_PARAMS)" -blackboxes "$(SYNTH_BOXES)"
 
 define SYNTH_RECIPE
 test -d $(PLATFORM_DIR)/lib || { echo "synth: no ASAP7 platform in $(PLATFORM_DIR)"; exit 1; }
@@ -116,20 +117,29 @@ test-sim2-ptp/%:
 
 # The full design is far above the 40,000 cells that one layout takes, so
 # every unit is laid out alone from pnr/config.mk and the synthesis SDC.
-# The egress and playout are laid out by their parts. The shaper's priority
-# queue is laid out at 64 leaves, and the regulator and scheduler around it
-# at 64 flows. The regulator's flow pipeline, which holds no queue, is laid
-# out at the design's 512 flows as well.
+# The egress and playout are laid out by their parts, and the playout's own
+# logic with its parts as black boxes. The shaper's priority queue is laid
+# out at 64 leaves, and the regulator and scheduler around it at 64 flows.
+# The regulator's flow pipeline, which holds no queue, is laid out at the
+# design's 512 flows as well.
 PNR_UNITS ?= sps_rx_parser sps_flow_lookup sps_merge sps_buffer_writer \
              sps_regs sps_stats sps_time_base \
              sps_egress_reader sps_egress_editor sps_egress_buffer sps_egress_launch \
              sps_time_map sps_play_arbiter sps_present_plane sps_play_pick \
              sps_play_timer sps_play_flush sps_play_issue sps_play_search sps_play_output \
+             sps_playout \
              sps_shaper_release sps_pqueue sps_regulator sps_regulator_pipe sps_scheduler
 PNR_PARAMS_sps_pqueue ?= LEAVES=64 KEY_W=48
 PNR_PARAMS_sps_play_arbiter ?= CREDITS=2
 PNR_PARAMS_sps_regulator ?= FLOWS=64
 PNR_PARAMS_sps_scheduler ?= FLOWS=64
+
+# Black boxes of a unit, whose pins become ports of its layout
+# (pnr/partition.py)
+PNR_PARAMS_sps_playout ?= CREDITS=2
+PNR_BOXES_sps_playout  ?= sps_time_map sps_play_arbiter sps_present_plane sps_play_pick \
+                          sps_play_timer sps_play_flush sps_play_issue sps_play_search \
+                          sps_play_output
 
 PNR_DIR   ?= $(BUILD)/pnr
 PNR_JOBS  ?= 2
@@ -141,16 +151,23 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
            $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
            OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
+# A unit with black boxes is split into its own logic, which is laid out,
+# and a wrapper that joins it to the boxes for the equivalence check
+pnr_netlist = $(PNR_DIR)/$(1)/syn/$(1)$(if $(PNR_BOXES_$(1)),_own).v
+
 # A unit whose synthesis misses the clock is still laid out, so the layout
 # report shows where.
 pnr-unit/%:
 	rm -rf $(addprefix $(PNR_DIR)/$*/,logs objects reports results)
 	mkdir -p $(PNR_DIR)/$*
 	-$(MAKE) --no-print-directory synth SYNTH_TOP=$* SYNTH_DIR=$(PNR_DIR)/$*/syn \
-	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMS="$(PNR_PARAMS_$*)" > $(PNR_DIR)/$*/synth.txt 2>&1
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_PARAMS="$(PNR_PARAMS_$*)" \
+	  SYNTH_BOXES="$(PNR_BOXES_$*)" > $(PNR_DIR)/$*/synth.txt 2>&1
 	test -s $(PNR_DIR)/$*/syn/$*.v || { tail -20 $(PNR_DIR)/$*/synth.txt; exit 1; }
+	$(if $(PNR_BOXES_$*),$(PYTHON) pnr/partition.py split $(PNR_DIR)/$*/syn/$*.v --top $* \
+	  --boxes $(PNR_BOXES_$*) --core $(call pnr_netlist,$*) --wrapper $(PNR_DIR)/$*/syn/$*_wrapper.v)
 	cd $(PNR_DIR)/$* && $(PNR_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*) PNR_UNIT=$* \
-	  PNR_NETLIST=$(abspath $(PNR_DIR)/$*/syn/$*.v) PNR_SDC=$(abspath $(PNR_SDC)) \
+	  PNR_NETLIST=$(abspath $(call pnr_netlist,$*)) PNR_SDC=$(abspath $(PNR_SDC)) \
 	  finish > flow.log 2>&1 || { tail -20 flow.log; exit 1; }
 
 define PNR_RECIPE
@@ -199,12 +216,17 @@ EQ_LIBS   = $(addprefix $(PLATFORM_DIR)/lib/NLDM/, \
 comma := ,
 EQ_LIB_LIST = [$(subst $() $(),$(comma) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]
 
-# The checker refuses inputs in its working folder, so they lie in in/
+# The checker refuses inputs in its working folder, so they lie in in/. A
+# unit with black boxes is checked as one flat module of its boxes and its
+# laid-out logic, because the checker pairs registers by name.
 equiv-unit/%:
 	rm -rf $(EQ_DIR)/$* && mkdir -p $(EQ_DIR)/$*/in
-	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(EQ_DIR)/$*/in/net.v
+	$(if $(PNR_BOXES_$*),$(PYTHON) pnr/partition.py join $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+	  --top $* --wrapper $(PNR_DIR)/$*/syn/$*_wrapper.v --output $(EQ_DIR)/$*/in/net.v, \
+	  cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(EQ_DIR)/$*/in/net.v)
 	$(GATESYN) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) --ignore-assertions -D SPS_MACROS \
-	  $(addprefix -G ,$(PNR_PARAMS_$*)) -o $(EQ_DIR)/$*/in/ref.v \
+	  $(addprefix -G ,$(PNR_PARAMS_$*)) $(if $(PNR_BOXES_$*),--boxes-by-parameters) \
+	  $(addprefix --blackbox ,$(PNR_BOXES_$*)) -o $(EQ_DIR)/$*/in/ref.v \
 	  --findings $(EQ_DIR)/$*/in/findings.txt -F $(RTL_F) > $(EQ_DIR)/$*/ref.log 2>&1 \
 	  || { tail -5 $(EQ_DIR)/$*/ref.log; exit 1; }
 	printf '%s\n' "input_paths:" \
