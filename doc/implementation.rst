@@ -67,7 +67,9 @@ in ps, measured by ``make pnr`` (layout and timing) and ``make signoff``
 (``equiv-unit/<unit>``). Every routed netlist listed is equal to its RTL.
 The regulator and the playout were split into parts after release 1.0
 (Section 2.2). The units whose RTL changed were laid out and proved equal
-again, and the others keep the figures of release 1.0.
+again, and the others keep the figures of release 1.0. The playout's own
+logic is laid out with its parts as black boxes and proved equal to its RTL
+with the same parts as black boxes (Section 2.2).
 
 =================== ========= ======== ======== ============== ============== ================
 Unit                Parameter Cells    Area um2 WC setup/hold  BC setup/hold  Recovery/removal
@@ -92,6 +94,7 @@ sps_play_flush                2,405    292      858.1 / 40.7   1149.2 / 27.3  11
 sps_play_issue                537      42       211.8 / 15.0   517.0 / 14.4   1394.0 / 14.4
 sps_play_search               1,862    235      172.4 / 10.5   505.6 / 7.7    1260.6 / 57.3
 sps_play_output               9,831    1,281    707.6 / 13.1   1083.0 / 10.1  1123.3 / 54.0
+sps_playout         CREDITS 2 71,995   42,663   175.8 / 18.8   521.6 / 7.7    575.0 / 24.2
 sps_shaper_release            13,753   3,857    329.9 / 8.8    1087.5 / 8.5   1052.5 / 53.2
 sps_pqueue          LEAVES 64 45,098   6,476    317.8 / 9.6    930.4 / 8.3    817.5 / 36.4
 sps_regulator       FLOWS 64  84,417   15,257   181.3 / 14.5   828.5 / 8.3    565.9 / 47.0
@@ -149,8 +152,7 @@ its timers (sps_regulator_timer), and the playout into its stages 4 to 6
 (sps_play_search) and its release, FREE and counter output
 (sps_play_output). sps_regulator keeps the decision, the entry and the
 discard queue, and is laid out whole at 64 flows as before. Its issue and
-timer are not laid out alone, and the playout's own logic is still not laid
-out.
+timer are not laid out alone.
 
 Synthesized at 64 flows, the regulator's timer takes 40,404 cells (its
 queue), its pipeline 13,772 and its event issue 9,590. sps_regulator_pipe
@@ -166,6 +168,75 @@ die asked for more than the detailed router can fill, up to 233% near the
 macro columns, and 4,869 nets had to cross an edge with 4,707 tracks. The
 memory stays in the playout's own logic, where it was before the split, and
 sps_play_search, logic only, routed clean at the first run.
+
+The playout's own logic is laid out as the unit sps_playout at
+``CREDITS=2``, the value of the top (``make pnr PNR_UNITS=sps_playout``).
+Synthesis keeps the eight parts that it instantiates as black boxes
+(``PNR_BOXES_sps_playout``, with sps_play_pick inside the arbiter), and
+pnr/partition.py takes them out of the netlist. Every net between the own
+logic and a part then becomes a port of the layout, 354 inputs and 625
+outputs, which carries the port budgets of the constraints as the ports of
+the parts did in their own layouts. The playout assembled from these
+layouts is therefore not timed as one. The own logic synthesizes to 13,518
+cells, among them 136 macros: the 128 register files of the slot metadata
+memory (16,384 x 60 bits) and four each for the play state and ring
+memories of 512 entries.
+
+It was laid out twice with the settings below, which pnr/config.mk sets for
+this unit alone.
+
+=========================== ========================= =========================
+Setting or result           Run 1                     Run 2
+=========================== ========================= =========================
+Core utilization            25%                       20%
+Core                        401 x 401 um              448.5 x 448.5 um
+Placement density           0.45                      0.50
+Channel, gap between rows   18 um, 4 um               18 um, 4 um
+Order of the macros         by name                   by read connectivity
+Ports                       top, bottom, right edges  right edge
+Global routing overflow     53,277 tracks, up to 320% 21 tracks, up to 101%
+Router violations, opens    not routed                0, 0
+=========================== ========================= =========================
+
+The read selection of the memory joins 128 banks of 60 bits. Synthesis
+builds its first level from banks whose row numbers agree in their three
+low bits, so one gate joins rows 3, 35 and 67, and in the order of their
+names these banks stood in columns far apart. With ports on three edges
+the placer also spread the pipeline stages over the macro columns. In
+run 1, 4.1% of the die asked for more than the detailed router can fill,
+and 4,387 nets, most of them gates of the read selection, had to cross an
+edge of 3,209 tracks in the middle of the array. For run 2,
+pnr/macros.tcl places each bank after the banks that share the most cells
+within two stages of its read data (``MACRO_ORDER = connectivity``), and
+every port lies on the right edge, beside the last column. The detailed
+router cleared the 2,627 violations of its first pass. A second run with
+the same settings gave the same netlist.
+
+The result of run 2 is given below.
+
+=========================== ==================================================
+Figure                      Value
+=========================== ==================================================
+Cells after layout          71,995, of which 42,358 are tap and end cap cells
+Macros                      136, 38,202 um2
+Core                        448.5 x 448.5 um, 201,174 um2
+Utilization                 21.2% (42,663 um2 of cells and macros)
+Routing                     every net routed, no violation, no open
+WC setup / hold             175.8 ps / 18.8 ps
+BC setup / hold             521.6 ps / 7.7 ps
+Recovery / removal          575.0 ps / 24.2 ps, the worse of both corners
+Equivalence                 equal (``make equiv-unit/sps_playout``)
+Run time, memory            under 3 minutes on 4 cores, 2.0 GB
+=========================== ==================================================
+
+The latest path runs from the commit register (``last_q``) to the present
+plane's write bits (``u_plane_wr_bits_i``), and the least hold slack is at
+``last_q`` at the BC corner. The equivalence checker compares the RTL of
+sps_playout, with the same parts as black boxes, with one flat module of
+the parts and the routed netlist, which pnr/partition.py joins. An instance
+of the own logic would prefix the names of its registers, which the checker
+pairs with those of the reference. It compared 294 outputs and 21,426 pins
+of 144 boxes (the 136 macros and the 8 parts) and found them equal.
 
 The whole design synthesized after the split (``make synth``) has a worst
 slack of +30.1 ps, 533,480 cells, 113,666 registers, 640 macros and
@@ -212,8 +283,12 @@ changed.
 The clock, the matcher, the servo and the registers changed after their
 first layout at 0d3ec94. They were laid out again on commit 5bf11a3, two at
 a time on two cores each (``make pnr-ptp-unit/<unit>``), and their routed
-netlists checked again (``make equiv-ptp-unit/<unit>``). The other three
-units are unchanged since 0d3ec94. The units are listed below with their
+netlists checked again (``make equiv-ptp-unit/<unit>``). The servo changed
+once more, because its step event is now withheld with its results, and
+was laid out and checked again alone on commit 83cbc3f
+(``make pnr-ptp PTP_PNR_UNITS=sps_ptp_servo``, then ``make signoff-ptp``
+with the same unit). The other three units are unchanged since 0d3ec94.
+The units are listed below with their
 slack in ps, the verdict of the equivalence checker on the routed netlist
 (``make signoff-ptp``) and the commit of the RTL that they were measured on.
 
@@ -224,7 +299,7 @@ sps_ptp_rx_port   0d3ec94 8,902       11,031 1,418    460.0 / 16.3  776.7 / 9.0 
 sps_ptp_tx_port   0d3ec94 13,664      16,980 2,226    413.9 / 9.9   776.6 / 9.3   959.1 / 27.6     equal
 sps_ptp_clock     5bf11a3 10,006      12,839 1,672    172.0 / 14.8  825.1 / 8.9   1046.6 / 38.3    no answer
 sps_ptp_match     5bf11a3 8,352       10,295 1,388    302.4 / 18.8  720.6 / 9.7   1143.2 / 27.3    equal
-sps_ptp_servo     5bf11a3 10,691      12,829 1,654    296.4 / 17.4  725.7 / 10.4  1145.5 / 28.6    equal
+sps_ptp_servo     83cbc3f 10,739      12,880 1,657    308.9 / 16.1  725.4 / 10.2  1140.2 / 29.5    equal
 sps_ptp_records   0d3ec94 31,843      39,454 7,262    587.3 / 27.6  690.7 / 17.5  1020.5 / 25.8    equal
 sps_ptp_regs      5bf11a3 21,412      26,547 3,541    540.8 / 10.6  729.0 / 10.7  842.8 / 32.4     equal
 ================= ======= =========== ====== ======== ============= ============= ================ ===========

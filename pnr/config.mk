@@ -52,6 +52,20 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# The playout's slot metadata memory is 128 register files whose read data
+# meet in one 128-to-1 selection. Its banks are ordered by the cells that
+# their read data share, and its ports lie on the right edge, so the logic
+# stays beside the macro columns rather than between them. The channels are
+# wide enough for rows with taps beside the pin edges.
+ifeq ($(PNR_UNIT),sps_playout)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY    = 0.50
+export MACRO_ORDER      = connectivity
+export MACRO_CHANNEL    = 18.0
+export MACRO_GAP        = 4.0
+export PLACE_PINS_ARGS  = -exclude left:* -exclude top:* -exclude bottom:*
+endif
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------

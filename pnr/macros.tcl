@@ -15,9 +15,15 @@ set core_y [ord::dbu_to_microns [$core yMin]]
 set core_r [ord::dbu_to_microns [$core xMax]]
 set core_t [ord::dbu_to_microns [$core yMax]]
 
-# Channel and gap, in um
+# Channel and gap, in um, wider for a unit that sets them
 set channel 6.0
 set gap     2.0
+if {[info exists ::env(MACRO_CHANNEL)]} {
+  set channel $::env(MACRO_CHANNEL)
+}
+if {[info exists ::env(MACRO_GAP)]} {
+  set gap $::env(MACRO_GAP)
+}
 
 # Pin edges keep one phase on the vertical M5 tracks (pitch 48 nm, offset
 # 12 nm), 32 nm past a track. Columns 16.2 um apart swapped between this
@@ -39,6 +45,83 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -index 0 $macros]
+
+# Cells within two stages of the outputs of a macro
+proc read_cone {inst} {
+  set cone [dict create]
+  set front [list $inst]
+  for {set depth 0} {$depth < 2} {incr depth} {
+    set next {}
+    foreach driver $front {
+      foreach iterm [$driver getITerms] {
+        if {![$iterm isOutputSignal]} continue
+        set net [$iterm getNet]
+        if {$net eq "NULL"} continue
+        foreach load [$net getITerms] {
+          if {![$load isInputSignal]} continue
+          set cell [$load getInst]
+          if {[[$cell getMaster] isBlock] || [dict exists $cone [$cell getName]]} continue
+          dict set cone [$cell getName] 1
+          lappend next $cell
+        }
+      }
+    }
+    set front $next
+  }
+  return $cone
+}
+
+# With MACRO_ORDER set to connectivity, each macro follows the one that
+# shares the most cells of its read cone with the last few placed. Banks of
+# one wide memory then stand beside the banks that their read selection
+# joins first, which the names do not tell.
+if {[info exists ::env(MACRO_ORDER)] && $::env(MACRO_ORDER) eq "connectivity"} {
+  set names {}
+  foreach entry $macros {
+    set name [lindex $entry 0]
+    lappend names $name
+    set cone($name) [read_cone [lindex $entry 1]]
+  }
+  foreach first $names {
+    foreach second $names {
+      set shared($first,$second) 0
+    }
+  }
+  foreach first $names {
+    foreach second $names {
+      if {[string compare $first $second] >= 0} continue
+      set count 0
+      foreach cell [dict keys $cone($first)] {
+        if {[dict exists $cone($second) $cell]} {
+          incr count
+        }
+      }
+      set shared($first,$second) $count
+      set shared($second,$first) $count
+    }
+  }
+  set ordered [list [lindex $macros 0]]
+  set left [lrange $macros 1 end]
+  while {[llength $left] > 0} {
+    set best 0
+    set best_score -1
+    set index 0
+    foreach entry $left {
+      set score 0
+      foreach placed [lrange $ordered end-7 end] {
+        incr score $shared([lindex $entry 0],[lindex $placed 0])
+      }
+      if {$score > $best_score} {
+        set best $index
+        set best_score $score
+      }
+      incr index
+    }
+    lappend ordered [lindex $left $best]
+    set left [lreplace $left $best $best]
+  }
+  set macros $ordered
+}
 
 # Pin edge of the first column, moved on by sites to the phase, and the
 # column pitch on a grid of whole sites and tracks
