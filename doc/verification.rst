@@ -123,7 +123,8 @@ Registers, access and write strobes   4         test_registers (all, write_strob
                                                 dv/tests/test_reg_header.py
 Counters and interrupt                5, 6      tb_regs counters_directed, interrupt, test_registers.interrupt_mask_and_clear,
                                                 test_full_scale.full_scale_run (every counter of the legs and 512 flows)
-Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames
+Line rate at 128-byte frames          18        test_line_rate.line_rate_128_byte_frames, test_port_lag (all),
+                                                Section 6
 Writes outstanding and write stalls   7.3, 18   test_performance.writes_outstanding, awready_stall_copies,
                                                 awready_stall_new_packets, bresp_stall_new_packets
 Single flow at 32 Mpps                18        test_performance.single_flow_rate
@@ -153,7 +154,67 @@ DRAM backpressure
 Reset in mid-traffic, access in the first cycle        test_reset (all), each unit's reset test
 ====================================================== ================================================================
 
-6 Review findings
+6 Line rate
+===========
+
+The line-rate tests offer frames of 124 bytes on the stream (128 bytes with
+the FCS) at exactly the rate of the transmit port at the reset values of
+PORT_RATE and PORT_OVERHEAD, one frame every 11.84 ns (84.46 Mpps). Frame k
+starts in cycle floor(k × 5.6832), and its flow is chosen by smooth weighted
+round robin over the shares, so that the packets of each flow are spread
+evenly. Each RTP timestamp follows the frame's arrival at the flow's TICK, so
+with a TICK of 100 ns about eight packets fall due together. The packet
+memory answers reads and writes after 500 ns, EGRESS_LATENCY is 1,400 ns and
+every ring is at least the size that the rule of Section 4.3 of the
+interface specification gives.
+
+The departure of a frame is the ``now`` of its first beat on the port, which
+the launch hold places at the scheduler's departure. Its lag is that time
+minus the first departure and the port slots of the frames sent before it,
+so a port that misses a slot for good or drops a packet shows a lag that
+keeps growing. Each test requires the checks below.
+
+* Every offered packet is transmitted, and the scoreboard finds each one
+  once and in order per flow, with the model's counters.
+* The lag of every departure lies between −7 ns and the bound of its test.
+* RXC_BUF_OVERFLOW, RXC_DESC_OVERFLOW, FLC_LATE, FLC_TOO_FAR, FLC_OVERRUN,
+  FLC_STALE, FC_SKIPPED, FC_DISCARDED and FC_LATE_LAUNCH are zero, and
+  RXC_NOT_READY counts only the frame in progress at reset.
+
+The bound is taken from the interface specification, not from a run. It is
+the sum of one TICK (a flow's anchor places its deadlines up to one TICK
+after its arrivals), two cycles per packet of a batch due together (one
+regulator test for its entry and one for its departure), two flow loops of
+15 cycles, the departure granularity of 33 ns, the pacer slack of 4 ns and
+the 3 ns step of ``now``. The floor of −7 ns is the pacer slack and the step
+of ``now``. Each test writes its port rate, lag and growth to a text file
+of the build folder and its departures to a CSV file beside it.
+
+The tests are listed below.
+
+============================================== ============================================ =========
+Test                                           Traffic                                      Lag bound
+============================================== ============================================ =========
+test_line_rate.line_rate_128_byte_frames       12,000 packets, copies on both legs two      240 ns
+                                               cycles apart, eight flows weighted 8, 6, 4,
+                                               3, 2, 2, 1 and 1, TICK 100 ns, DELAY
+                                               4,000 ns, RATE_T at 1/0.7 of each flow's
+                                               rate, rings of 512, awready low for 400 ns
+                                               halfway, at most 64 reads outstanding
+test_port_lag.three_flows_shared_deadlines     10,000 packets on leg 0, three flows of 36,  240 ns
+                                               32 and 32 %, TICK 100 ns, DELAY 3,000 ns,
+                                               RATE_T and RATE_X zero
+test_port_lag.three_flows_distinct_deadlines   10,000 packets on leg 0, three flows of 34,  108 ns
+                                               33 and 33 %, TICK 1 ns, so that no two
+                                               packets share a deadline, DELAY 3,000 ns,
+                                               RATE_T and RATE_X zero
+test_port_lag.eight_flows_paced                12,000 packets on leg 0, eight flows of 30,  240 ns
+                                               20, 15, 10, 10, 5, 5 and 5 %, TICK 100 ns,
+                                               DELAY 3,000 ns, RATE_T at 1.5 and RATE_X at
+                                               3 times each flow's rate, TAU 20 µs
+============================================== ============================================ =========
+
+7 Review findings
 =================
 
 Each finding of the design review names the test or run that covers it in
@@ -176,7 +237,7 @@ them. Both top-level checks that compare order met only such pairs: the 31
 pairs of test_scheduling that the check had compared by flow number were all
 released together.
 
-7 Proofs
+8 Proofs
 ========
 
 The proofs of ``make formal`` are listed below. A bounded proof gives its
@@ -228,7 +289,7 @@ the requested rate, and the drift is the 14.32 error: the exact schedule of
 the configured rate moves 0.19 ns over the run and stays inside the first
 whole ns.
 
-8 Cover points
+9 Cover points
 ===============
 
 The cover points are the ``SPS_COVER`` properties in the RTL. ``make

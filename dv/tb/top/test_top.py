@@ -17,9 +17,9 @@ ROOT = HERE.parents[2]
 MODEL = ROOT / "dv" / "model"
 
 # Longest first, so that parallel sessions finish together
-QUICK_MODULES = ["test_line_rate", "test_performance", "test_full_scale", "test_merge_cases",
-                 "test_errors", "test_review_cases", "test_datapath", "test_reset",
-                 "test_scheduling", "test_registers"]
+QUICK_MODULES = ["test_port_lag", "test_line_rate", "test_performance", "test_full_scale",
+                 "test_merge_cases", "test_errors", "test_review_cases", "test_datapath",
+                 "test_reset", "test_scheduling", "test_registers"]
 
 
 # =============================================================================

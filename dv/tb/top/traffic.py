@@ -6,6 +6,7 @@ import json
 import math
 import subprocess
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Dot1Q, Ether
@@ -13,6 +14,7 @@ from scapy.layers.rtp import RTP
 from scapy.utils import wrpcap
 
 from env import PERIOD_PS
+from sps_model.egress import udp_checksum_full
 from sps_model.fixed import tick_for_hz, to_rate
 from sps_model.params import FlowParams
 
@@ -49,6 +51,7 @@ class RtpFlow:
     seq: int = 0
     timestamp: int = 0
     sent: list = field(default_factory=list)
+    template: bytearray = field(default=None, repr=False)
 
     def frame(self, seq=None, timestamp=None, ssrc=None, payload=None):
         seq = self.seq if seq is None else seq
@@ -64,6 +67,24 @@ class RtpFlow:
                   / RTP(sequence=seq & 0xFFFF, timestamp=timestamp & 0xFFFFFFFF,
                         sourcesync=ssrc, payload_type=96) / body)
         return bytes(packet)
+
+    def quick_frame(self, seq, timestamp):
+        """The frame of frame(seq, timestamp), patched into a template built once.
+
+        Scapy takes milliseconds a frame, which dominates runs of ten thousand
+        frames, so only the sequence number, timestamp, payload and UDP
+        checksum are written here.
+        """
+        if self.template is None:
+            self.template = bytearray(self.frame(seq=0, timestamp=0))
+        data = bytearray(self.template)
+        ip = 18 if self.vlan is not None else 14
+        rtp = ip + 28
+        data[rtp + 2:rtp + 4] = (seq & 0xFFFF).to_bytes(2, "big")
+        data[rtp + 4:rtp + 8] = (timestamp & 0xFFFFFFFF).to_bytes(4, "big")
+        data[rtp + 12:] = bytes((seq + index) & 0xFF for index in range(self.payload))
+        data[ip + 26:ip + 28] = udp_checksum_full(data[ip:]).to_bytes(2, "big")
+        return bytes(data)
 
     def next(self, ticks):
         frame = self.frame()
@@ -113,6 +134,54 @@ def paced(flows, count, interval_cycles, start, legs=(0, 1), skew=(0, 0), drop=N
                 schedule.append((int(position) + skew[leg], leg, frame, False))
             position += interval_cycles
     return schedule
+
+
+def weighted_order(weights, count):
+    """Smooth weighted round robin over the flows, count picks."""
+    credit = [0] * len(weights)
+    total = sum(weights)
+    order = []
+    for _ in range(count):
+        for index, weight in enumerate(weights):
+            credit[index] += weight
+        pick = max(range(len(weights)), key=lambda index: credit[index])
+        credit[pick] -= total
+        order.append(pick)
+    return order
+
+
+def frame_slot_ns(frame_bytes, gbps=LINE_GBPS):
+    """Time of one frame on the line, FCS, preamble and gap included."""
+    return Fraction((frame_bytes + WIRE_OVERHEAD) * 8, gbps)
+
+
+def line_rate(env, flows, weights, count, start, legs=(0,), leg_offset=2, frame_bytes=124):
+    """Frames at the line rate, flows picked by weight, timestamps at each flow's clock.
+
+    Frame k starts in cycle start + floor(k x slot / cycle), where the cycle
+    is the 25/12 ns step of sys_time_i, so the offered rate is exactly the
+    rate of a port that carries frame_bytes + 24 bytes per frame. Copies on
+    further legs follow leg_offset cycles apart.
+    """
+    cycles_per_frame = frame_slot_ns(frame_bytes) * 12 / 25
+    schedule = []
+    for number, pick in enumerate(weighted_order(weights, count)):
+        flow = flows[pick]
+        cycle = start + math.floor(number * cycles_per_frame)
+        timestamp = flow.timestamp + env.now(cycle) * flow.clock_hz // 10**9
+        frame = flow.quick_frame(flow.seq, timestamp)
+        if number % 1_000 < len(flows):
+            assert frame == flow.frame(seq=flow.seq, timestamp=timestamp), "quick frame differs"
+        flow.seq = (flow.seq + 1) & 0xFFFF
+        for index, leg in enumerate(legs):
+            schedule.append((cycle + index * leg_offset, leg, frame, False))
+    return schedule
+
+
+def ring_log_for(packets_per_ns, delay, skew, latency):
+    """Smallest ring of the datasheet's rule N >= r x (DELAY + skew + latency) + 2."""
+    needed = packets_per_ns * (delay + skew + latency) + 2
+    return max(2, math.ceil(math.log2(needed)))
 
 
 def spaced(schedule):
