@@ -218,14 +218,27 @@ port pacer's next start has been reached and the egress is ready.
 
 A departure feeds back into the flow's GCRA state. The regulator computes the
 next TDT and G from the stored products and, if the regulator buffer holds a
-packet, enters the older one or arms its timer. This loop from a departure to the flow's
-next entry takes 6 cycles, because the next packet is already in the shaper
-with its products, and needs no round trip to the playout. Together with the
-11 cycles from entry to the earliest extraction it limits a single flow to
-32 Mpps. G subtracts λ, the shortest entry to
-departure time, in place of the one slot of "An ATM Traffic Shaper for
-Delay-Sensitive and Delay-Insensitive VBR Services", Section 3.2, so the
-pipeline's own delay does not slow a flow below its rate.
+packet, enters the older one or arms its timer. This loop from a departure
+to the flow's next entry takes 4 cycles, because the next packet is already
+in the shaper with its products and needs no round trip to the playout.
+
+An entry takes one of two bypass registers beside the EDD queue when one is
+free, and enters the queue otherwise. The queue needs 11 cycles from entry
+to the earliest extraction, more than the 5.7 cycles of a port slot at
+128-byte frames, so a flow whose next packet went through the queue could
+take at most one slot in three. When that flow held the only waiting
+packets, the port lost slots that a port loaded to line rate never makes
+up. A packet in a bypass register can leave two cycles after its entry,
+and the extraction compares it with the queue's root by the same key, so a
+flow's two buffered packets leave in successive slots. The order between
+the registers and the root is registered one cycle ahead, and an extraction
+waits a cycle when the root has just changed. G subtracts λ, the shortest
+entry to departure time through the queue, in place of the one slot of "An
+ATM Traffic Shaper for Delay-Sensitive and Delay-Insensitive VBR Services",
+Section 3.2, so the pipeline's own delay does not slow a flow below its
+rate. A packet in a bypass register waits instead until G + λ, the earliest
+time GCRA allows. The single-flow limit of 32 Mpps is now set by the credit
+round trip through the playout.
 
 5.3 Priority queue
 ------------------

@@ -1007,19 +1007,31 @@ regulator updates the flow's state:
 
     G = max{ADT + ⌈L × RATE_X⌉, ⌈TDT − TAU⌉} − λ
 
-λ is the shortest time from entry to departure, a constant of the design
-(LAMBDA_NS, 20 ns). It takes
-the place of the one slot that the reference document subtracts in its
-eligible time, so no packet departs earlier than GCRA allows. A departure with
-ADT > due is overdue, counted in FC_OVERDUE and sets IRQ_STATUS bit OVERDUE.
+λ is a constant of the design (LAMBDA_NS, 20 ns), the shortest time from
+entry to departure through the EDD queue. It takes the place of the one slot
+that the reference document subtracts in its eligible time. A packet in the
+EDD queue departs no sooner than λ after an entry at or after G, and a packet
+in a bypass register no sooner than G + λ (Section 12.3), so no packet departs
+earlier than GCRA allows. A departure with ADT > due is overdue, counted in
+FC_OVERDUE and sets IRQ_STATUS bit OVERDUE.
 
 12.3 Scheduler and port pacer
 -----------------------------
 
-The scheduler holds at most one packet per flow. An extraction removes the
-packet that comes first in the order {class, due, entry order}. Class I comes
+The scheduler holds at most one packet per flow, either in the EDD queue or
+in one of two bypass registers. An extraction removes the packet that comes
+first in the order {class, due, entry order} among the packet shown at the
+root of the EDD queue and the packets in the bypass registers. Class I comes
 before class II, then the earlier due date, then the earlier entry. Packets
 enter one at a time, so entry order is total.
+
+An entering packet takes a bypass register when one is free, and enters the
+EDD queue otherwise. A register is free for an entry of cycle e when its
+packet was extracted in cycle e or earlier, and register 0 is taken when both
+are free. A packet in a bypass register stays there until it is extracted.
+A packet that entered the EDD queue in cycle e is shown at the root from
+cycle e + 10, among the packets of the queue, and until then it is not
+compared with any other packet.
 
 Entry order is the order of the regulator's tests that find the packets
 eligible (Section 12.5). A packet that is eligible when its RELEASE is tested
@@ -1033,11 +1045,36 @@ different flows that fall due at the same time one at a time, in an order
 that is free as well. Packets of different flows released at the same time
 with equal due dates therefore leave in an order that is not specified.
 
-An extraction may start only
-when now ≥ next_start and the egress is ready, and at most one starts in any
-EXTRACT_CYCLES = 4 cycles. Its ADT is ``now`` at extraction, and no packet is
-extracted while now < ET + λ. The port pacer then advances, keeping the
-fraction:
+An extraction in cycle t takes the first of the candidates below, and none
+when that first candidate is held:
+
+=========================== ============================================ ===========================
+Candidate                   Candidate in cycle t                         Held while
+=========================== ============================================ ===========================
+Root of the EDD queue       Shown at the root in cycle t                 It entered in cycle t − 10,
+                                                                         or now < ET + λ
+Packet in a bypass register It entered in cycle t − 2 or before, now ≥   Never
+                            G + λ, and t ≥ q + 11 (see below)
+=========================== ============================================ ===========================
+
+For a packet in a bypass register, G is the flow's G after its previous
+departure, so G + λ = max{ADT + ⌈L × RATE_X⌉, ⌈TDT − TAU⌉} of that
+departure, also when the packet entered at the departure's own test before G
+was written. The first packet after ENABLE has no G. q is the last cycle
+before the packet's entry in which a packet entered the EDD queue, so a
+packet that entered a register never leaves ahead of a packet that entered
+the queue before it and is not yet compared. A packet in a register whose
+hold has not ended is not a candidate, so it does not hold back the root or
+the other register.
+
+An extraction may start only when now ≥ next_start and the egress is ready,
+and at most one starts in any EXTRACT_CYCLES = 4 cycles. The order between
+a bypass register and the root is taken one cycle ahead, from the root that
+the queue will show next. A packet that entered a register in cycle e is
+ordered against the root of cycle e + 1 instead, so no extraction starts in
+cycle e + 2 when the root of e + 2 differs from the root of e + 1 (another
+packet, or a packet where none was shown). Its ADT is ``now`` at extraction. The port pacer then advances,
+keeping the fraction:
 
     next_start = max{next_start, ADT − 4} + (L + PORT_OVERHEAD) × PORT_RATE
 
@@ -1050,19 +1087,21 @@ PORT_OVERHEAD applies from the next departure.
 12.4 Limits of the shaper
 -------------------------
 
-After a departure the regulator needs FLOW_LOOP_CYCLES = 6 cycles to compute
-the flow's next G and enter the flow's next waiting packet, and a later
-packet of the same flow can be extracted no sooner than 15 cycles after the
-previous one. The second place of the regulator buffer covers the credit
-round trip through the playout (about 24 cycles), so that packet is already
-waiting. A
-single flow is therefore limited to 32 Mpps, which is line rate for frames
-of about 370 bytes and up, and line rate at 128-byte frames (84.5 Mpps)
-needs at least three flows.
+After a departure in cycle c the regulator tests the flow's next waiting
+packet with ``now`` of cycle c + 4, and G, TDT and the credit are written in
+c + 6 (FLOW_LOOP_CYCLES = 6). An eligible packet enters in c + 4, takes a
+bypass register when one is free, and can then be extracted from c + 6. The
+two packets of a flow's regulator buffer can therefore leave in successive
+port slots of 128-byte frames (5.68 cycles), the second up to 1.2 ns late
+against the port, which the pacer's 4 ns absorb. The flow's next packet
+waits for the credit round trip through the playout (about 24 cycles), so a
+single flow is limited to 32 Mpps, and line rate at 128-byte frames
+(84.5 Mpps) needs at least three flows.
 
-An entered packet can be extracted no sooner than 11 cycles after its entry
-(22 to 33 ns). The departure granularity is 33 ns: a packet that meets no
-other packet in the scheduler and finds the port pacer and the egress ready
+A packet in the EDD queue can be extracted no sooner than 11 cycles after its
+entry (22 to 33 ns), and one in a bypass register no sooner than 2 cycles
+after it. The departure granularity is 33 ns: a packet that meets no other
+packet in the scheduler and finds the port pacer and the egress ready
 departs less than 33 ns after G + λ. The long-run rate of such a flow equals
 1/RATE_T bytes per ns when TAU is at least 34 ns and L × RATE_T exceeds
 ⌈L × RATE_X⌉ by at least the departure granularity. With a smaller TAU the
@@ -1086,7 +1125,9 @@ RELEASE behind a waiting packet              Tested at the older packet's
                                              departure
 Test that finds the packet eligible, or      Entry in cycle c, the credit in
 timer entry                                  c + 2
-Entry into the EDD queue                     Extractable from cycle c + 11
+Entry into a bypass register                 Extractable from cycle c + 2
+Entry into the EDD queue                     Shown at the root from c + 10,
+                                             extractable from cycle c + 11
 Priority queue update accepted               Shown at the root from c + 9
 Priority queue pop                           Root valid again from c + 4
 Extraction (ADT = ``now`` in cycle c)        G, TDT and the credit at c + 6, the
@@ -1116,12 +1157,11 @@ tested in c + 6. If its packet is eligible it enters in c + 6 and its credit
 returns in c + 8. A timer entry in the cycle due for a test delays that test
 and every event behind it by one cycle in the same way.
 
-Extraction is also held while the head entered less than λ = 20 ns before.
 The EDD key is {due[47:0], ~IDD[32:0]} under the class bit, compared
-serially, so due dates in the queue must lie within 2^47 ns of each other,
-and among equal due dates the larger IDD, which is the earlier entry of the
-two, leaves first. The regulator timer is keyed by the eligible time in 48
-bits.
+serially, so due dates in the scheduler must lie within 2^47 ns of each
+other. Among equal due dates the larger IDD, which is the earlier entry of
+the two, leaves first, and equal keys leave in flow order. The regulator
+timer is keyed by the eligible time in 48 bits.
 
 13 Egress
 =========
@@ -1372,9 +1412,10 @@ properties below:
   TAT(1) = ADT(1) and TAT(k) = max{ADT(k − 1), TAT(k − 1)} + L(k − 1) × RATE_T.
   At most one packet of a flow is in the scheduler at any time. The transmit
   port conforms to within the step of ``now`` while no late launch occurs.
-- Among the packets in the scheduler, class I leaves before class II, within
-  a class the earliest due date leaves first, and equal due dates leave in
-  entry order (Section 12.3).
+- Among the packets that are candidates for extraction (Section 12.3),
+  class I leaves before class II, within a class the earliest due date
+  leaves first, and equal due dates leave in entry order. A packet never
+  leaves ahead of a better one that entered the scheduler before it.
 - No slot is read before its write has completed, and no flow writes or reads
   a slot outside its ring.
 

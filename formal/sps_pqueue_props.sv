@@ -30,26 +30,34 @@ module sps_pqueue_props #(
   logic [ ID_W-1:0] min_id;
   logic             min_class;
   logic [KEY_W-1:0] min_key;
+  logic             next_valid;
+  logic [ ID_W-1:0] next_id;
+  logic             next_class;
+  logic [KEY_W-1:0] next_key;
   logic             init_done;
 
   sps_pqueue #(
       .LEAVES(LEAVES),
       .KEY_W (KEY_W)
   ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .upd_valid_i(upd_valid_i),
-      .upd_ready_o(upd_ready),
-      .upd_id_i   (upd_id_i),
-      .upd_set_i  (upd_set_i),
-      .upd_class_i(upd_class_i),
-      .upd_key_i  (upd_key_i),
-      .pop_i      (pop_i),
-      .min_valid_o(min_valid),
-      .min_id_o   (min_id),
-      .min_class_o(min_class),
-      .min_key_o  (min_key),
-      .init_done_o(init_done)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .upd_valid_i (upd_valid_i),
+      .upd_ready_o (upd_ready),
+      .upd_id_i    (upd_id_i),
+      .upd_set_i   (upd_set_i),
+      .upd_class_i (upd_class_i),
+      .upd_key_i   (upd_key_i),
+      .pop_i       (pop_i),
+      .min_valid_o (min_valid),
+      .min_id_o    (min_id),
+      .min_class_o (min_class),
+      .min_key_o   (min_key),
+      .next_valid_o(next_valid),
+      .next_id_o   (next_id),
+      .next_class_o(next_class),
+      .next_key_o  (next_key),
+      .init_done_o (init_done)
   );
 
   // ===========================================================================
@@ -218,6 +226,13 @@ module sps_pqueue_props #(
   // cycles earlier, with its own class and key
   a_pq_min_entry : assert property (@(posedge clk_i)
     !rst_ni || !min_valid || ({min_id, min_class, min_key} == {show_id, show_class, show_key}));
+
+  // Next cycle: the minimum announced one cycle ahead, after that cycle's pop
+  a_pq_next_valid : assert property (@(posedge clk_i)
+    !rst_ni || (min_valid == $past(next_valid)));
+  a_pq_next_entry : assert property (@(posedge clk_i)
+    !rst_ni || !min_valid
+    || ({min_id, min_class, min_key} == $past({next_id, next_class, next_key})));
 
   // Exclusion: a popped leaf is not shown again before an update sets it
   a_pq_popped_hidden : assert property (@(posedge clk_i)

@@ -28,6 +28,7 @@ shaper/sps_regulator_issue.sv
 shaper/sps_regulator_pipe.sv
 shaper/sps_regulator_timer.sv
 shaper/sps_regulator.sv
+shaper/sps_scheduler_bypass.sv
 shaper/sps_scheduler.sv
 shaper/sps_shaper.sv
 playout/sps_time_map.sv

@@ -124,6 +124,12 @@ module sps_play_timer
       .min_id_o   (min_id),
       .min_class_o(min_class),
       .min_key_o  (min_key),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .next_valid_o(),
+      .next_id_o   (),
+      .next_class_o(),
+      .next_key_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .init_done_o(init_done_o)
   );
 

@@ -20,6 +20,10 @@ module sps_pqueue #(
   output logic [ ID_W-1:0] min_id_o,
   output logic             min_class_o,
   output logic [KEY_W-1:0] min_key_o,
+  output logic             next_valid_o,
+  output logic [ ID_W-1:0] next_id_o,
+  output logic             next_class_o,
+  output logic [KEY_W-1:0] next_key_o,
   output logic             init_done_o
 );
 
@@ -524,6 +528,17 @@ module sps_pqueue #(
     end
   end
 
+  // Minimum of the next cycle, hidden by a pop in this cycle. The timers
+  // leave it unconnected.
+  logic init_last;
+
+  assign init_last    = (init_addr_q == GROUP_W'(GROUPS - 1));
+  assign next_valid_o = root_d.valid && !pop_fire && (hide_q <= 2'd1)
+                     && !(init_busy_q && !init_last);
+  assign next_id_o    = root_d.id[ID_W-1:0];
+  assign next_class_o = root_d.cls;
+  assign next_key_o   = root_d.key;
+
   // ===========================================================================
   // Pop path
   // ===========================================================================
@@ -711,6 +726,10 @@ module sps_pqueue #(
   `SPS_ASSERT(
       a_pqueue_removal_best,
       cl_write && !(d2_q.valid && (d2_twig == cl_twig)) |-> (cl_pair.best == level1_q[cl_twig].best))
+  `SPS_ASSERT(a_pqueue_next_valid, min_valid_o == $past(next_valid_o))
+  `SPS_ASSERT(a_pqueue_next_root,
+              min_valid_o |-> {min_id_o, min_class_o, min_key_o}
+                              == $past({next_id_o, next_class_o, next_key_o}))
   `SPS_ASSERT_KNOWN(a_pqueue_min_valid_known, min_valid_o)
   `SPS_ASSERT_KNOWN(a_pqueue_ready_known, upd_ready_o)
   `SPS_ASSERT_KNOWN(a_pqueue_min_known,

@@ -34,7 +34,10 @@ module sps_regulator
   input logic [PROD_W-1:0] depart_period_i,
   input logic [PEAK_W-1:0] depart_peak_i,
 
-  // Entries into the scheduler
+  // Entries into the scheduler: admit in the cycle of the decision, for the
+  // bypass registers, and the same entry one cycle later
+  output logic   admit_valid_o,
+  output entry_t admit_o,
   output logic   entry_valid_o,
   output entry_t entry_o,
 
@@ -326,6 +329,27 @@ module sps_regulator
   // Entry, credit and disable
   // ===========================================================================
 
+  entry_t entry;
+
+  assign entry = '{
+      first: first,
+      g: g_value[HOLD_W-1:0],
+      flow : FLOW_W'(m5_flow),
+      class_two: m5_param.class_two,
+      key: {due, ~idd},
+      packet: '{
+        ext_seq: head.ext_seq,
+        slot: head.slot,
+        length: head.length,
+        period: head.period,
+        peak: head.peak,
+        frame_len: head.frame_len
+      }
+    };
+
+  assign admit_valid_o = enter;
+  assign admit_o       = entry;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_o        <= 1'b0;
@@ -335,24 +359,12 @@ module sps_regulator
       disable_done_valid_o <= 1'b0;
       disable_done_flow_o  <= '0;
     end else begin
-      entry_valid_o <= enter;
-      entry_o <= '{
-          flow : FLOW_W'(m5_flow),
-          class_two: m5_param.class_two,
-          key: {due, ~idd},
-          packet: '{
-              ext_seq: head.ext_seq,
-              slot: head.slot,
-              length: head.length,
-              period: head.period,
-              peak: head.peak,
-              frame_len: head.frame_len
-          }
-      };
-      credit_valid_o <= enter;
-      credit_flow_o <= FLOW_W'(m5_flow);
+      entry_valid_o        <= enter;
+      entry_o              <= entry;
+      credit_valid_o       <= enter;
+      credit_flow_o        <= FLOW_W'(m5_flow);
       disable_done_valid_o <= m5_disable;
-      disable_done_flow_o <= FLOW_W'(m5_flow);
+      disable_done_flow_o  <= FLOW_W'(m5_flow);
     end
   end
 

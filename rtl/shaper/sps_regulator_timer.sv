@@ -112,20 +112,26 @@ module sps_regulator_timer
     .LEAVES(FLOWS),
     .KEY_W (TIMER_KEY_W)
   ) u_timer (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .upd_valid_i(timer_arm_q),
-    .upd_ready_o(timer_ready),
-    .upd_id_i   (timer_arm_flow_q),
-    .upd_set_i  (1'b1),
-    .upd_class_i(1'b0),
-    .upd_key_i  (timer_arm_key_q),
-    .pop_i      (timer_pop_o),
-    .min_valid_o(timer_min_valid),
-    .min_id_o   (timer_min_id),
-    .min_class_o(timer_min_class),
-    .min_key_o  (timer_min_key),
-    .init_done_o(init_done_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .upd_valid_i (timer_arm_q),
+    .upd_ready_o (timer_ready),
+    .upd_id_i    (timer_arm_flow_q),
+    .upd_set_i   (1'b1),
+    .upd_class_i (1'b0),
+    .upd_key_i   (timer_arm_key_q),
+    .pop_i       (timer_pop_o),
+    .min_valid_o (timer_min_valid),
+    .min_id_o    (timer_min_id),
+    .min_class_o (timer_min_class),
+    .min_key_o   (timer_min_key),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .next_valid_o(),
+    .next_id_o   (),
+    .next_class_o(),
+    .next_key_o  (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .init_done_o (init_done_o)
   );
 
   // ===========================================================================

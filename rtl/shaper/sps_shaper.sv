@@ -108,6 +108,8 @@ module sps_shaper
   logic   [TIME_W-1:0] depart_adt;
   logic   [PROD_W-1:0] depart_period;
   logic   [PEAK_W-1:0] depart_peak;
+  logic                admit_valid;
+  entry_t              admit;
   logic                entry_valid;
   entry_t              entry;
   logic                arrive;
@@ -136,6 +138,8 @@ module sps_shaper
     .depart_adt_i        (depart_adt),
     .depart_period_i     (depart_period),
     .depart_peak_i       (depart_peak),
+    .admit_valid_o       (admit_valid),
+    .admit_o             (admit),
     .entry_valid_o       (entry_valid),
     .entry_o             (entry),
     .credit_valid_o      (credit_valid_o),
@@ -161,6 +165,8 @@ module sps_shaper
     .edd_init_done_o(edd_init_done),
     .port_rate_i    (cfg_i.port_rate),
     .port_overhead_i(cfg_i.port_overhead),
+    .admit_valid_i  (admit_valid),
+    .admit_i        (admit),
     .entry_valid_i  (entry_valid),
     .entry_i        (entry),
     .depart_issue_o (depart_issue),

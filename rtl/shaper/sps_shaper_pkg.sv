@@ -27,6 +27,13 @@ package sps_shaper_pkg;
   localparam int unsigned EDD_KEY_W   = DUE_W + IDD_W;
   localparam int unsigned TIMER_KEY_W = 48;
 
+  // Bypass registers beside the EDD queue. G of a packet in a register is
+  // compared with now serially, like the due dates. The low bits of now give
+  // its step from one cycle to the next.
+  localparam int unsigned BYPASS_REGS = 2;
+  localparam int unsigned HOLD_W      = 48;
+  localparam int unsigned STEP_W      = 8;
+
   // A regulator timer closer than NEAR_NS waits in the near register. A timer
   // fires PREDICT_NS early, because its event reaches the eligibility test
   // five cycles later and time advances at least 2 ns per cycle.
@@ -98,13 +105,24 @@ package sps_shaper_pkg;
     logic [FLOW_W-1:0] flow;
   } flow_event_t;
 
-  // Entry into the EDD queue
+  // Entry into the scheduler. A packet in a bypass register is held until
+  // now reaches g + LAMBDA_NS, unless first marks the first packet after
+  // ENABLE. The two fields lead, so the fields below keep their places.
   typedef struct packed {
+    logic                 first;
+    logic [HOLD_W-1:0]    g;
     logic [FLOW_W-1:0]    flow;
     logic                 class_two;
     logic [EDD_KEY_W-1:0] key;
     sched_t               packet;
   } entry_t;
+
+  // Place of a packet in the scheduler's order
+  typedef struct packed {
+    logic                 class_two;
+    logic [EDD_KEY_W-1:0] key;
+    logic [FLOW_W-1:0]    flow;
+  } rank_t;
 
   // Outcome of a flow's test in the regulator pipeline. The keep and reset
   // fields hold both choices of max{ADT, TDT} of a departure; sel picks one.

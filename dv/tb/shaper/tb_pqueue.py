@@ -8,7 +8,7 @@ import random
 import cocotb
 from cocotb.handle import Immediate
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 from pqueue_ref import POP_LATENCY, UPDATE_LATENCY, PqueueRef
 
@@ -28,6 +28,8 @@ class PqueueEnv:
         self.pops = []
         self.updates = 0
         self.shown_valid = 0
+        self.next_shown = None
+        self.next_checked = 0
 
     async def start(self):
         dut = self.dut
@@ -59,6 +61,15 @@ class PqueueEnv:
         return (True, int(dut.min_id_o.value), int(dut.min_class_o.value),
                 int(dut.min_key_o.value))
 
+    def next_outputs(self):
+        """Minimum announced for the next cycle, after this cycle's pop."""
+        dut = self.dut
+        valid = int(dut.next_valid_o.value)
+        if not valid:
+            return (False, None, None, None)
+        return (True, int(dut.next_id_o.value), int(dut.next_class_o.value),
+                int(dut.next_key_o.value))
+
     async def run(self, cycles, stimulus):
         """Each cycle: check the minimum, then let stimulus pick the inputs."""
         dut = self.dut
@@ -68,6 +79,10 @@ class PqueueEnv:
             got = self.outputs()
             want = self.ref.expected(self.cycle)
             assert got == want, f"cycle {self.cycle}: shown {got}, model {want}"
+            if self.next_shown is not None:
+                assert got == self.next_shown, \
+                    f"cycle {self.cycle}: shown {got}, announced {self.next_shown}"
+                self.next_checked += got[0]
             self.shown_valid += got[0]
 
             update, pop = stimulus(self, got)
@@ -88,6 +103,9 @@ class PqueueEnv:
                 self.pops.append((self.cycle, got[1]))
             else:
                 dut.pop_i.value = 0
+            # The next minimum depends on this cycle's pop
+            await ReadOnly()
+            self.next_shown = self.next_outputs()
             self.cycle += 1
 
     async def drain(self):
@@ -129,6 +147,7 @@ async def random_traffic(dut):
     await env.run(6000, random_stimulus(0.7, 0.5, 0.8, 1 << 20, drift=64))
     await env.drain()
     assert len(env.pops) > 600
+    assert env.next_checked > 1000, "few minimums checked against the next-cycle outputs"
 
 
 @cocotb.test()
