@@ -15,7 +15,9 @@ review of that change. U2 was later fixed by restarting an empty flow at a
 resync, and findings V1 to V8 come from the review of that change. Finding
 W1 was measured by the performance test, and findings X1 to X4 come from
 the review of its fix. Finding Y1 comes from the code review of release 1.0.
-The fixes are specified in the interface specification.
+Finding Z1 was measured by the line-rate tests and changed the architecture
+again, and findings Z2 to Z8 come from the review of that change. The fixes
+are specified in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -405,3 +407,86 @@ The fixes are specified in the interface specification.
      - Shaper cycle testbench: same_release_time, equal_due_dates. Top level:
        equal due dates of packets released together are counted, not
        compared (test_scheduling, test_full_scale)
+   * - Z1
+     - 124-byte frames on one leg at exactly the port's rate (84.46 Mpps),
+       three flows of 36, 32 and 32 % with about three packets of a flow due
+       together. A flow's next packet could leave no sooner than 15 cycles
+       after its previous one (departure test 4 cycles after the
+       extraction, 11 cycles through the EDD queue), against a port slot of
+       5.68 cycles. When the packet due next belonged to a flow inside that
+       loop and no other flow had a packet in the scheduler, the slot went
+       unused, and at a load equal to the port rate the port never made it
+       up: 9,133 of 10,000 packets left, the rest dropped as too far.
+     - High
+     - Two bypass registers beside the EDD queue. An entry takes a free
+       register, which is ordered against the queue's root by the same key
+       and can leave two cycles after the entry, once now reaches G + λ.
+       A flow's two buffered packets leave in successive port slots.
+     - Top level: test_port_lag (all three cases), line_rate_128_byte_frames.
+       Shaper cycle testbench: buffered_pair_spacing, registers_full,
+       bypass_due_against_root
+   * - Z2
+     - A class I flow paced by RATE_X enters from the near register at G
+       and takes a register, where it waits for G + λ, about ten cycles. As
+       the first candidate it held back every extraction, so the port lost
+       a slot for each of its packets.
+     - High
+     - A register packet whose hold has not ended is no candidate and holds
+       back neither the root nor the other register.
+     - Shaper cycle testbench: held_register_passed
+   * - Z3
+     - An entry that finds both registers full goes into the queue and is
+       not compared for ten cycles. A later entry into a freed register
+       could leave before it, although it is of class I or due earlier.
+     - High
+     - A register packet is no candidate before q + 11, where q is the last
+       cycle before its entry in which a packet entered the queue.
+     - Shaper cycle testbench: register_waits_for_queue
+   * - Z4
+     - The order between registers and root was registered a cycle ahead,
+       so an extraction waited a cycle whenever the root changed while a
+       register held a packet. Extractions with 64 flows backlogged fell
+       from one in 4 cycles to one in 4.97, and a pacer start in such a
+       cycle lost up to 2 ns of the port.
+     - Medium
+     - The queue shows its next root a cycle ahead, and registers are
+       ordered against it. Only a packet in its first cycle in a register
+       is ordered against the previous root, and an extraction waits in
+       that cycle if the root changed.
+     - Shaper testbench: extraction_rate. Shaper cycle testbench:
+       register_entry_guard, root_change. Priority queue testbench: next
+       root against the root of the next cycle
+   * - Z5
+     - The plan's queue text said that one update can start in every
+       four-cycle window, which would not fit entries in consecutive cycles.
+     - Low
+     - No change. The queue takes an update in every cycle, and Section
+       12.5 gives the timing that the cycle testbench checks.
+     - Shaper cycle testbench (random cases)
+   * - Z6
+     - The hold compared ``now`` of the previous cycle with G + λ, so a
+       lone flow whose peak interval is 11 or 12 ns left its buffered pair
+       seven cycles apart, not six, and lost port time.
+     - Medium
+     - The hold ends when ``now`` of the cycle reaches G + λ, compared a
+       cycle ahead against now + 0, 2 and 3 ns.
+     - Shaper cycle testbench: bypass_exact_hold
+   * - Z7
+     - A RELEASE tested between a flow's extraction and the writing of its
+       new G could enter with the old G and leave too early for GCRA(X, 0).
+     - Medium
+     - No change. Section 12.1 already tests such a RELEASE at the
+       departure's own test with the new G, and Section 12.3 now says that
+       G is the flow's G after its previous departure.
+     - Shaper cycle testbench: release_after_departure
+   * - Z8
+     - Stated figures disagreed: a second packet up to 0.7 ns late against
+       the port (1.2 ns with a step of 3 ns), and a root shown in e + 10 that
+       Section 12.5 makes extractable only from e + 11. With TAU = 0 or
+       X = T, due = G + λ, so a packet leaves a few ns after its due date
+       on either path and counts as overdue.
+     - Low
+     - The figures and the candidate table were corrected (a root is held
+       in its first cycle). The overdue count of such flows is listed as a
+       limitation.
+     - Specification only

@@ -1415,7 +1415,8 @@ properties below:
 - Among the packets that are candidates for extraction (Section 12.3),
   class I leaves before class II, within a class the earliest due date
   leaves first, and equal due dates leave in entry order. A packet never
-  leaves ahead of a better one that entered the scheduler before it.
+  leaves ahead of a better one that entered the scheduler before it, unless
+  that one waits in a bypass register for G + λ.
 - No slot is read before its write has completed, and no flow writes or reads
   a slot outside its ring.
 
@@ -1455,6 +1456,10 @@ properties below:
   11.1), so the next packet is mapped against the anchor of the old stream
   and normally counts FC_TS_JUMP.
 - A single flow cannot exceed 32 Mpps (Section 12.4).
+- A flow with TAU = 0, or with RATE_X equal to RATE_T, gets due dates equal
+  to G + λ while it is backlogged. No path through the scheduler departs
+  exactly then, so most of its packets leave one to three ns after their due
+  dates and count in FC_OVERDUE.
 - A leg that lags the other by N or more can take over a flow only after the
   other leg has delivered no in-window packet for LEG_HOLDOFF. Its packets
   then map above H, so packets that the other leg had already delivered are

@@ -2,7 +2,6 @@
 # shaper.py : GCRA regulator, two-class EDD scheduler and port pacer
 # =============================================================================
 
-import heapq
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -10,6 +9,7 @@ from .fixed import RATE_FRAC, ceil_shift
 from .params import LAMBDA_NS, PACER_SLACK_NS, REG_PLACES
 
 ONE = 1 << RATE_FRAC
+BYPASS_REGISTERS = 2
 
 
 @dataclass
@@ -19,14 +19,15 @@ class ShaperTiming:
     lam: int = LAMBDA_NS          # time subtracted from G, in time units
     release_to_check: int = 0     # RELEASE accepted to first eligibility test
     timer_to_entry: int = 0       # now reaches the eligible time to entry
-    entry_to_visible: int = 1     # entry to the cycle it can be extracted
+    entry_to_visible: int = 1     # entry to the first cycle it is compared
     extract_interval: int = 1     # cycles between extractions
     depart_to_entry: int = 0      # departure to the next entry of the same flow
     tie: str = "entry"            # order of equal keys: entry or flow
+    bypass: int = BYPASS_REGISTERS  # registers beside the EDD queue
 
     @classmethod
     def slotted(cls):
-        return cls(lam=1)
+        return cls(lam=1, bypass=0)
 
 
 @dataclass
@@ -59,10 +60,24 @@ class Departure:
     cycle: int = 0
     class_two: int = 0
     stamp: int = 0
+    register: int = None
 
     @property
     def idd(self):
         return self.due - self.entry
+
+
+@dataclass(eq=False)
+class _Scheduled:
+    key: tuple
+    visible: int
+    flow: int
+    packet: Packet
+    entry: int
+    due: int
+    register: int = None
+    hold: int = None
+    after: tuple = None
 
 
 @dataclass
@@ -84,6 +99,14 @@ class Shaper:
 
     Times are integers in the unit of the caller (ns for the block, slots for
     the reference setup). Lengths are transmit frame bytes.
+
+    A packet takes a free bypass register, or the EDD queue when none is
+    free. Queue packets are compared from lam after their entry. A register
+    packet is compared from entry_to_visible after its entry, once now
+    reaches G + lam and once the last queue packet that entered before it is
+    compared. Until then it holds back no other packet. The root held in its
+    first cycle, the hidden root after a pop and the root guard of a register
+    entry are left to the cycle model.
     """
 
     def __init__(self, flows=512, timing=None, port_rate=0, port_overhead=0, places=REG_PLACES):
@@ -94,8 +117,11 @@ class Shaper:
         self.port_overhead = port_overhead
         self.pacer_next = 0
         self.edd = []
+        self.bypass = [None] * self.timing.bypass
+        self.last_queue = None
         self.stamp = 0
         self.last_extract = None
+        self.time = 0
         self.departures = []
         self.discarded = []
         self.pending = set()
@@ -156,6 +182,7 @@ class Shaper:
         packet = state.buffered.popleft()
         params = state.params
         entry = now
+        first = state.first
         if state.first:
             state.tdt = entry << RATE_FRAC
             state.first = False
@@ -165,7 +192,17 @@ class Shaper:
         order = self.stamp if self.timing.tie == "entry" else flow
         self.stamp += 1
         key = (params.class_two, due, order)
-        heapq.heappush(self.edd, (key, cycle + self.timing.entry_to_visible, flow, packet, entry, due))
+        visible = cycle + self.timing.entry_to_visible
+        item = _Scheduled(key, visible, flow, packet, entry, due)
+        register = next((index for index, held in enumerate(self.bypass) if held is None), None)
+        if register is None:
+            self.edd.append(item)
+            self.last_queue = (visible, entry + self.timing.lam)
+        else:
+            item.register = register
+            item.hold = None if first else state.g + self.timing.lam
+            item.after = self.last_queue
+            self.bypass[register] = item
         state.in_edd = True
         self.entered.append(flow)
 
@@ -188,6 +225,7 @@ class Shaper:
     def step(self, now, cycle, depart_ready=True):
         """Advance one cycle at time now; return the departure, if any."""
         departure = None
+        self.time = now
         interval_ok = (self.last_extract is None
                        or cycle - self.last_extract >= self.timing.extract_interval)
         if depart_ready and interval_ok and (now << RATE_FRAC) >= self.pacer_next:
@@ -205,11 +243,26 @@ class Shaper:
                     self.pending.discard(flow)
 
     def next_extract_time(self):
-        """Earliest time of a possible extraction in the event mode."""
-        if not self.edd:
+        """Earliest time of a possible extraction in the event mode, cycles counted in time."""
+        registers = [item for item in self.bypass if item is not None]
+        if not self.edd and not registers:
             return None
-        ready = min(max(item[4] + self.timing.lam, item[1]) for item in self.edd)
-        return max(ready, -(-self.pacer_next >> RATE_FRAC))
+        start = max(self.time, -(-self.pacer_next >> RATE_FRAC))
+        if self.last_extract is not None:
+            start = max(start, self.last_extract + self.timing.extract_interval)
+        times = set()
+        for item in self.edd:
+            times.update((item.visible, item.entry + self.timing.lam))
+        for item in registers:
+            times.add(item.visible)
+            if item.hold is not None:
+                times.add(item.hold)
+            if item.after is not None:
+                times.update(item.after)
+        for time in sorted({start} | {time for time in times if time > start}):
+            if self._first(time, time) is not None:
+                return time
+        return None
 
     def next_event_time(self):
         """Earliest time at which a buffered packet can become eligible."""
@@ -217,15 +270,35 @@ class Shaper:
                  for flow in self.pending if not self.flows[flow].in_edd]
         return min(times) if times else None
 
+    def _compared(self, item, now, cycle):
+        return item.visible <= cycle and item.entry + self.timing.lam <= now
+
+    def _candidate(self, item, now, cycle):
+        if item.visible > cycle:
+            return False
+        if item.hold is not None and now < item.hold:
+            return False
+        if item.after is not None:
+            visible, time = item.after
+            return visible <= cycle and time <= now
+        return True
+
+    def _first(self, now, cycle):
+        """The first candidate, or None when there is none."""
+        candidates = [item for item in self.edd if self._compared(item, now, cycle)]
+        candidates += [item for item in self.bypass
+                       if item is not None and self._candidate(item, now, cycle)]
+        return min(candidates, key=lambda item: item.key) if candidates else None
+
     def _extract(self, now, cycle):
-        visible = [item for item in self.edd
-                   if item[1] <= cycle and item[4] + self.timing.lam <= now]
-        if not visible:
+        item = self._first(now, cycle)
+        if item is None:
             return None
-        item = min(visible, key=lambda entry: entry[0])
-        self.edd.remove(item)
-        heapq.heapify(self.edd)
-        key, _, flow, packet, entry, due = item
+        if item.register is None:
+            self.edd.remove(item)
+        else:
+            self.bypass[item.register] = None
+        flow, packet = item.flow, item.packet
         state = self.flows[flow]
         state.in_edd = False
         params = state.params
@@ -243,7 +316,8 @@ class Shaper:
         self.pacer_next = max(self.pacer_next, max(adt - PACER_SLACK_NS, 0) << RATE_FRAC) + port_time
         self.last_extract = cycle
 
-        departure = Departure(flow, packet, adt, entry, due, adt > due, cycle, key[0], key[2])
+        departure = Departure(flow, packet, adt, item.entry, item.due, adt > item.due, cycle,
+                              item.key[0], item.key[2], item.register)
         self.departures.append(departure)
         return departure
 

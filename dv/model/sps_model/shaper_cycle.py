@@ -17,7 +17,11 @@ LAMBDA_NS            = 20
 PACER_SLACK_NS       = 4
 EXTRACT_CYCLES       = 4
 RELEASE_TO_TEST      = 10
+ENTRY_TO_ROOT        = 10
 ENTRY_TO_EXTRACTABLE = 11
+ENTRY_TO_BYPASS      = 2
+POP_TO_ROOT          = 4
+BYPASS_REGISTERS     = 2
 DEPART_TO_TEST       = 4
 DEPART_TO_CREDIT     = 6
 ENTRY_TO_CREDIT      = 2
@@ -73,10 +77,23 @@ class Entry:
     earliest: int
     cycle: int
     path: str
+    register: int = None
+    hold: int = None
+    after_queue: int = None
+
+    @property
+    def shown(self):
+        return self.cycle + ENTRY_TO_ROOT
 
     @property
     def extractable(self):
-        return self.cycle + ENTRY_TO_EXTRACTABLE
+        if self.register is None:
+            return self.cycle + ENTRY_TO_EXTRACTABLE
+        return self.cycle + ENTRY_TO_BYPASS
+
+    @property
+    def place(self):
+        return "queue" if self.register is None else f"bypass {self.register}"
 
 
 @dataclass
@@ -172,6 +189,13 @@ class ShaperCycle:
     RELEASE enters in that test, so such packets enter in the order in which
     their RELEASEs were accepted, whatever their flow numbers, while the order
     of packets that waited is the policy's, which the datasheet leaves free.
+
+    The root is the first in key order of the queue's shown packets, even
+    when that packet is not yet extractable, and such a root counts as held.
+    A register packet is left out of the comparison until now reaches G +
+    lambda and until the last queue entry before it can be extracted. Entries
+    of a cycle follow its extraction, so a register freed in cycle e takes an
+    entry of cycle e.
     """
 
     def __init__(self, flows=512, timer_policy=None):
@@ -181,9 +205,13 @@ class ShaperCycle:
         self.now = 0
         self.pacer = 0
         self.last_extract = None
+        self.last_pop = None
+        self.last_root = None
+        self.last_queue_entry = None
         self.events = deque()
         self.feedback = {}
         self.edd = {}
+        self.bypass = [None] * BYPASS_REGISTERS
         self.credits = {}
         self.departs = {}
         self.overdue = {}
@@ -204,8 +232,12 @@ class ShaperCycle:
         state = self.flows[flow]
         return state.buffered is not None or state.entry is not None
 
+    def scheduled(self):
+        """Packets in the scheduler, in the EDD queue and in the bypass registers."""
+        return list(self.edd.values()) + [entry for entry in self.bypass if entry is not None]
+
     def idle(self):
-        return (not self.events and not self.edd and not self.feedback and not self.frees
+        return (not self.events and not self.scheduled() and not self.feedback and not self.frees
                 and not self.done and not self.buffered and not self.credits
                 and not self.departs and not self.overdue)
 
@@ -330,6 +362,14 @@ class ShaperCycle:
         shaping = state.shaping
         earliest = self._eligible_time(state)
         eligible = self.now
+        register = next((index for index, held in enumerate(self.bypass) if held is None), None)
+        after_queue = None
+        if register is None:
+            hold = eligible + LAMBDA_NS
+        else:
+            hold = None if state.first else state.g + LAMBDA_NS
+            if self.last_queue_entry is not None:
+                after_queue = self.last_queue_entry + ENTRY_TO_EXTRACTABLE
         if state.first:
             state.first = False
             state.tdt = eligible << RATE_FRAC
@@ -337,13 +377,17 @@ class ShaperCycle:
         else:
             due = max(ceil_shift(state.tdt, RATE_FRAC), eligible + shaping.delta)
         entry = Entry(flow, packet, shaping.class_two, due, due - eligible, eligible, earliest,
-                      cycle, path)
+                      cycle, path, register, hold, after_queue)
         state.buffered = None
         state.waiting = None
         self.buffered.discard(flow)
         self.timer.discard(flow)
         state.entry = entry
-        self.edd[flow] = entry
+        if register is None:
+            self.edd[flow] = entry
+            self.last_queue_entry = cycle
+        else:
+            self.bypass[register] = entry
         self.entries.append(entry)
         self.stage[cycle] = (path, flow)
         assert cycle + ENTRY_TO_CREDIT not in self.credits
@@ -382,25 +426,61 @@ class ShaperCycle:
         idd = entry.idd & ((1 << IDD_W) - 1)
         return (entry.class_two, offset, -idd, entry.flow)
 
+    def _first(self, entries):
+        reference = entries[0].due
+        return min(entries, key=lambda entry: self._order(entry, reference))
+
+    def _root(self, cycle):
+        if self.last_pop is not None and cycle < self.last_pop + POP_TO_ROOT:
+            return None
+        shown = [entry for entry in self.edd.values() if entry.shown <= cycle]
+        return self._first(shown) if shown else None
+
+    def _held(self, root, cycle):
+        return cycle < root.extractable or self.now < root.hold
+
+    def _candidate(self, entry, cycle):
+        if cycle < entry.extractable:
+            return False
+        if entry.hold is not None and self.now < entry.hold:
+            return False
+        return entry.after_queue is None or cycle >= entry.after_queue
+
     def _extract(self, cycle, inputs):
+        root = self._root(cycle)
+        previous_root, self.last_root = self.last_root, root
         if not inputs.depart_ready:
             return
         if self.last_extract is not None and cycle < self.last_extract + EXTRACT_CYCLES:
             return
         if (self.now << RATE_FRAC) < self.pacer:
             return
-        shown = [entry for entry in self.edd.values() if entry.extractable <= cycle]
-        if not shown:
+
+        # A register entry of cycle t - 2 was ordered against the root of t - 1,
+        # so a root shown anew in t stops this extraction, even when that
+        # register packet is no candidate yet
+        registers = [entry for entry in self.bypass if entry is not None]
+        entered = any(entry.cycle == cycle - ENTRY_TO_BYPASS for entry in registers)
+        if entered and root is not None and root is not previous_root:
             return
-        reference = shown[0].due
-        head = min(shown, key=lambda entry: self._order(entry, reference))
-        if self.now < head.eligible + LAMBDA_NS:
+
+        candidates = [entry for entry in registers if self._candidate(entry, cycle)]
+        if root is not None:
+            candidates.append(root)
+        if not candidates:
+            return
+        head = self._first(candidates)
+        if head is root and self._held(root, cycle):
             return
 
         flow = head.flow
         state = self.flows[flow]
         packet = head.packet
-        del self.edd[flow]
+        if head.register is None:
+            del self.edd[flow]
+            self.last_pop = cycle
+        else:
+            self.bypass[head.register] = None
         state.entry = None
         state.extracted = cycle
         self.last_extract = cycle

@@ -7,6 +7,7 @@ import random
 from sps_model.fixed import RATE_FRAC, to_rate
 from sps_model.params import FlowParams
 from sps_model.shaper import FlowShaping, Packet, Shaper, ShaperTiming, conformance
+from sps_model.shaper_cycle import CMD_ENABLE, Command, Inputs, Release, ShaperCycle
 
 ONE = 1 << RATE_FRAC
 
@@ -112,7 +113,7 @@ def test_random_flows_conform_at_departures():
         times = [(d.adt, d.packet.length) for d in departures if d.flow == flow]
         peak, sustained = conformance(times, rate_x, rate_t, tau)
         assert not peak and not sustained
-        assert all(d.adt - d.entry >= 8 for d in departures)
+        assert all(d.adt - d.entry >= 8 for d in departures if d.register is None)
 
 
 def test_long_run_rate_of_a_lone_flow():
@@ -161,3 +162,141 @@ def test_two_places_enter_in_release_order():
     for earlier, later in zip(departures, departures[1:]):
         assert later.entry >= earlier.adt
         assert later.adt - earlier.adt >= 400 - 8
+
+
+# =============================================================================
+# Bypass registers of the cycle model
+# =============================================================================
+
+RELEASE_CYCLE = 20
+FIRST_TEST = RELEASE_CYCLE + 10
+
+
+def edd_flow(tau):
+    """First packets of 1,000-byte frames get due = ET + tau."""
+    return FlowParams(rate_x=to_rate(1.0), rate_t=to_rate(100.0), tau=tau, nominal_len=1000)
+
+
+def cycle_run(flows, releases, ready=lambda cycle: True, port=(0, 0), cycles=120):
+    """Releases {cycle: (flow, datagram length)}; now advances 2 ns per cycle."""
+    model = ShaperCycle(flows=64)
+    script = {}
+    for index, (flow, params) in enumerate(flows.items()):
+        script[index] = {"param": (flow, params)}
+        script.setdefault(len(flows) + index, {})["release"] = Command(flow, CMD_ENABLE)
+    sequence = {}
+    for cycle, (flow, length) in releases.items():
+        seq = sequence.get(flow, 0)
+        sequence[flow] = seq + 1
+        script.setdefault(cycle, {})["release"] = Release(flow, seq, flow, length, 0)
+    for cycle in range(cycles):
+        model.step(Inputs(now=1000 + 2 * cycle, depart_ready=int(ready(cycle)),
+                          port_rate=port[0], port_overhead=port[1], **script.get(cycle, {})))
+    return model
+
+
+def extractions(model):
+    return [(d.flow, d.extract_cycle - FIRST_TEST) for d in model.departures]
+
+
+def in_turn(*flows):
+    return {RELEASE_CYCLE + index: (flow, 986) for index, flow in enumerate(flows)}
+
+
+def test_cycle_new_root_does_not_stop_extraction():
+    # Flows 0 and 1 take the registers and flow 2 the queue. The cycle that
+    # shows flow 2 at the root extracts flow 1, which comes first.
+    flows = {0: edd_flow(500), 1: edd_flow(100), 2: edd_flow(900)}
+    model = cycle_run(flows, in_turn(0, 1, 2), ready=lambda cycle: cycle >= FIRST_TEST + 12)
+    assert [entry.register for entry in model.entries] == [0, 1, None]
+    assert model.entries[2].shown == FIRST_TEST + 12
+    assert extractions(model) == [(1, 12), (0, 16), (2, 20)]
+
+
+def test_cycle_held_register_is_no_candidate():
+    # Flow 0 leaves first and its second packet enters register 0 four cycles
+    # later, held until now reaches G + lambda = ADT + 26. It comes first in
+    # key order but lets the root (flow 2) and register 1 (flow 1) go.
+    flows = {0: FlowParams(rate_x=to_rate(26 / 1024), rate_t=to_rate(100 / 1024), tau=100000,
+                           nominal_len=1024),
+             1: edd_flow(6000), 2: edd_flow(5000)}
+    releases = {RELEASE_CYCLE: (0, 1010), RELEASE_CYCLE + 1: (0, 1010),
+                RELEASE_CYCLE + 2: (1, 986), RELEASE_CYCLE + 3: (2, 986)}
+    ready_from = FIRST_TEST + 30
+
+    def ready(cycle):
+        return ready_from <= cycle <= ready_from + 2 or cycle >= ready_from + 6
+
+    model = cycle_run(flows, releases, ready)
+    held = model.entries[-1]
+    first = model.departures[0]
+    assert (held.flow, held.register, held.path) == (0, 0, "feedback")
+    assert held.hold == first.adt + 26
+    assert held.due < min(entry.due for entry in model.entries[1:3])
+    assert extractions(model) == [(0, 30), (2, 36), (1, 40), (0, 44)]
+
+
+def test_cycle_register_waits_for_queue_entry():
+    # Flow 3 enters register 0, freed in its own entry cycle, one cycle after
+    # flow 2 entered the queue (q = 2). It comes first but waits for q + 11.
+    flows = {0: edd_flow(1000), 1: edd_flow(3000), 2: edd_flow(2000), 3: edd_flow(500)}
+    model = cycle_run(flows, in_turn(0, 1, 2, 3), ready=lambda cycle: cycle >= FIRST_TEST + 3)
+    assert [entry.register for entry in model.entries] == [0, 1, None, 0]
+    assert model.entries[3].after_queue == FIRST_TEST + 13
+    assert extractions(model) == [(0, 3), (1, 7), (3, 13), (2, 17)]
+
+
+def test_cycle_register_entry_guard_after_pop():
+    # Flow 2 is popped in cycle 24, so the root is hidden in 27 and flow 3 is
+    # shown again in 28. Flow 4 entered register 0 in 26, so 28 extracts
+    # nothing although flow 4 is a candidate and comes first.
+    flows = {0: edd_flow(1000), 1: edd_flow(6000), 2: edd_flow(2000), 3: edd_flow(3000),
+             4: edd_flow(500)}
+    releases = in_turn(0, 1, 2, 3)
+    releases[RELEASE_CYCLE + 26] = (4, 986)
+    model = cycle_run(flows, releases, ready=lambda cycle: cycle >= FIRST_TEST + 20)
+    assert model.entries[4].cycle == FIRST_TEST + 26 and model.entries[4].register == 0
+    assert extractions(model) == [(0, 20), (2, 24), (4, 29), (3, 33), (1, 37)]
+
+
+def test_cycle_register_entry_guard_new_root():
+    # Flow 2 is shown in 12 and flow 3, due earlier, in 13. Flow 4 entered
+    # register 0 in 11, so 13 extracts nothing, although flow 1 in register 1
+    # is a candidate that comes first and flow 4 is none before q + 11 = 14.
+    flows = {0: edd_flow(1000), 1: edd_flow(2000), 2: edd_flow(4000), 3: edd_flow(3000),
+             4: edd_flow(500)}
+    releases = in_turn(0, 1, 2, 3)
+    releases[RELEASE_CYCLE + 11] = (4, 986)
+    model = cycle_run(flows, releases, ready=lambda cycle: cycle >= FIRST_TEST + 9)
+    assert model.entries[4].cycle == FIRST_TEST + 11 and model.entries[4].register == 0
+    assert extractions(model) == [(0, 9), (4, 14), (1, 18), (3, 22), (2, 26)]
+
+
+def test_cycle_hold_ends_with_now_of_the_cycle():
+    # A buffered pair of 128-byte frames, G + lambda = ADT + 11 or ADT + 12.
+    # now of the sixth cycle after the first extraction is ADT + 12.
+    for peak in (21 / 256, 24 / 256):
+        flows = {5: FlowParams(rate_x=to_rate(peak), rate_t=to_rate(48 / 256), tau=100000,
+                               nominal_len=128)}
+        releases = {RELEASE_CYCLE: (5, 114), RELEASE_CYCLE + 1: (5, 114)}
+        model = cycle_run(flows, releases, ready=lambda cycle: cycle >= FIRST_TEST + 20,
+                          port=(to_rate(0.08), 24))
+        first, second = model.departures
+        assert second.entry.register == 0 and second.entry.path == "feedback"
+        assert second.entry.hold == first.adt + (11 if peak < 0.09 else 12)
+        assert second.extract_cycle - first.extract_cycle == 6
+
+
+def test_held_register_lets_others_go_in_the_event_model():
+    # Flow 0's second packet enters register 1 at G = 43 and is held until
+    # G + lam = 51. The pacer opens at 44, and flow 1, due later, leaves then.
+    shaper = Shaper(4, ShaperTiming(lam=8), port_rate=to_rate(7 / 16))
+    shaper.configure(0, FlowShaping(0, to_rate(0.5), to_rate(1.0), 100000, 51))
+    shaper.configure(1, FlowShaping(0, to_rate(0.01), to_rate(1.0), 5000, 5000))
+    shaper.enable(0)
+    shaper.enable(1)
+    shaper.release(Packet(0, 100, 0, tag="first"), 0)
+    shaper.release(Packet(0, 100, 0, tag="second"), 0)
+    departures = run(shaper, {30: [Packet(1, 100, 30)]}, 200)
+    assert [(d.flow, d.adt) for d in departures] == [(0, 1), (1, 44), (0, 88)]
+    assert departures[2].register == 1 and departures[2].due < departures[1].due

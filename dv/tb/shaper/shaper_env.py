@@ -36,8 +36,12 @@ ENTRY = [("flow", 9), ("class_two", 1), ("key", DUE_W + IDD_W), ("ext_seq", 32),
 
 CMD_ENABLE = 1
 CMD_DISABLE = 2
-VISIBLE_CYCLES = 9          # EDD update to the shown minimum
+ENTRY_TO_OUTPUT = 2         # entry to entry_valid_o and the credit
+ENTRY_TO_ROOT = 10          # EDD queue entry to the root
+ENTRY_TO_BYPASS = 2         # bypass register entry to the first extraction
+ENTRY_TO_EXTRACTABLE = 11   # EDD queue entry to the first extraction
 POP_TO_OUTPUT = 2           # extraction to depart_valid_o
+BYPASS_REGISTERS = 2
 
 
 def pack(fields, **values):
@@ -73,10 +77,26 @@ class Packet:
     due: int = None
     idd: int = None
     eligible: int = None
+    first: bool = False
+    g: int = None
+    register: int = None
+    hold: int = None
+    after_queue: int = None
     adt: int = None
     pop_cycle: int = None
     overdue: bool = False
     freed: bool = False
+
+    @property
+    def scheduler_cycle(self):
+        return self.entry_cycle - ENTRY_TO_OUTPUT
+
+    @property
+    def place(self):
+        return "queue" if self.register is None else f"bypass {self.register}"
+
+    def key(self, class_two):
+        return (class_two, self.due, self.entry, self.flow)
 
 
 @dataclass
@@ -122,7 +142,10 @@ class ShaperEnv:
         self.free_ready = 1
         self.entry_flow_this_cycle = None
         self.free_ready_rate = 1.0
-        self.in_edd = {}
+        self.in_scheduler = {}
+        self.registers = [None] * BYPASS_REGISTERS
+        self.unplaced = deque()
+        self.last_queue_entry = None
         self.departed = []
         self.frees = []
         self.credits = 0
@@ -180,7 +203,10 @@ class ShaperEnv:
         dut.rst_ni.value = 1
         self.flows = {}
         self.flow_order = []
-        self.in_edd = {}
+        self.in_scheduler = {}
+        self.registers = [None] * BYPASS_REGISTERS
+        self.unplaced.clear()
+        self.last_queue_entry = None
         self.pacer = PortPacer(self.port_rate, self.overhead)
         self.commands.clear()
         self.params.clear()
@@ -250,7 +276,7 @@ class ShaperEnv:
 
     async def drain(self, limit=200000):
         await self.run_until(lambda env: env.idle(), limit)
-        await self.run(VISIBLE_CYCLES + 8)
+        await self.run(ENTRY_TO_ROOT + 7)
 
     def _advance_time(self):
         if self.skip is not None and self.skip > self.now:
@@ -371,6 +397,7 @@ class ShaperEnv:
             self._departed(unpack(DEPART, int(dut.depart_o.value)))
             if self.rng.random() < self.stall_rate:
                 self.stall_request = self.rng.randrange(2, 40)
+        self._place_entries()
         self.free_ready = int(self.rng.random() < self.free_ready_rate)
         if int(dut.free_valid_o.value) and self.free_ready:
             self._freed(unpack(FREE, int(dut.free_o.value)))
@@ -409,6 +436,8 @@ class ShaperEnv:
         packet.due = check.due
         packet.idd = idd
         packet.eligible = check.eligible
+        packet.first = check.first
+        packet.g = None if check.first else state.model.g
         if entry_time < check.eligible or entry_time < packet.release:
             self._error(f"flow {flow} entered at {entry_time} before its eligible time "
                         f"{check.eligible}")
@@ -425,7 +454,29 @@ class ShaperEnv:
         state.buffered = None
         state.scheduled = packet
         self.entry_flow_this_cycle = flow
-        self.in_edd[flow] = packet
+        self.in_scheduler[flow] = packet
+        self.unplaced.append(packet)
+
+    def _place_entries(self):
+        """Places of the entries seen so far, by the rule of Section 12.3.
+
+        Neither the shaper's nor the scheduler's ports show the place, but an
+        entry shows two cycles later, as does an extraction, so every
+        extraction that frees a register for an entry is known by then.
+        """
+        while self.unplaced:
+            packet = self.unplaced.popleft()
+            cycle = packet.scheduler_cycle
+            free = [index for index, held in enumerate(self.registers) if held is None]
+            if free:
+                packet.register = free[0]
+                packet.hold = None if packet.first else packet.g + LAMBDA_NS
+                if self.last_queue_entry is not None:
+                    packet.after_queue = self.last_queue_entry + ENTRY_TO_EXTRACTABLE
+                self.registers[free[0]] = packet
+            else:
+                packet.hold = packet.entry + LAMBDA_NS
+                self.last_queue_entry = cycle
 
     def _departed(self, depart):
         flow = depart["flow"]
@@ -442,14 +493,16 @@ class ShaperEnv:
         if self.now_log.get(packet.pop_cycle) != adt:
             self._error(f"ADT {adt} is not now at extraction "
                         f"({self.now_log.get(packet.pop_cycle)})")
-        if adt - packet.entry < LAMBDA_NS:
-            self._error(f"flow {flow} left {adt - packet.entry} ns after entry")
+        if packet.hold is not None and adt < packet.hold:
+            self._error(f"flow {flow} left the {packet.place} at {adt}, before {packet.hold}")
         frame = frame_length(packet.length, state.shape.vlan_en)
         if not self.pacer.depart(adt, frame):
             self._error(f"departure at {adt} before the port pacer allows")
         if self.check_order:
             self._check_order(packet)
-        del self.in_edd[flow]
+        del self.in_scheduler[flow]
+        if packet.register is not None:
+            self.registers[packet.register] = None
         state.scheduled = None
         state.model.depart(adt, frame)
         state.conformance.check(adt, frame)
@@ -459,16 +512,36 @@ class ShaperEnv:
         state.departures.append(packet)
         self.departed.append(packet)
 
+    def _candidate(self, packet, cycle):
+        """Section 12.3; a queue packet counts from its first cycle at the root."""
+        entered = packet.scheduler_cycle
+        if packet.register is None:
+            return cycle >= entered + ENTRY_TO_ROOT
+        if cycle < entered + ENTRY_TO_BYPASS:
+            return False
+        if packet.hold is not None and self.now_log[cycle] < packet.hold:
+            return False
+        return packet.after_queue is None or cycle >= packet.after_queue
+
     def _check_order(self, packet):
-        """The departed packet is first among those the EDD queue showed."""
-        key = (self.flows[packet.flow].shape.class_two, packet.due, packet.entry)
-        for other in self.in_edd.values():
-            if other is packet or other.entry_cycle + VISIBLE_CYCLES > packet.pop_cycle:
+        """No candidate, and no earlier entry that is not held, comes before the packet."""
+        cycle = packet.pop_cycle
+        key = packet.key(self.flows[packet.flow].shape.class_two)
+        for other in self.in_scheduler.values():
+            if other is packet:
                 continue
-            other_key = (self.flows[other.flow].shape.class_two, other.due, other.entry)
-            if other_key < key:
-                self._error(f"flow {packet.flow} {key} left before flow {other.flow} "
-                            f"{other_key}")
+            other_key = other.key(self.flows[other.flow].shape.class_two)
+            if other_key > key:
+                continue
+            if self._candidate(other, cycle):
+                self._error(f"flow {packet.flow} {key} left before flow {other.flow} {other_key} "
+                            f"in the {other.place}")
+            # A register packet whose hold has not ended is no candidate, so a
+            # later entry may pass it
+            held = other.register is not None and self.now_log[cycle] < (other.hold or 0)
+            if other.scheduler_cycle < packet.scheduler_cycle and not held:
+                self._error(f"flow {packet.flow} {key} left ahead of flow {other.flow} "
+                            f"{other_key}, which entered the {other.place} before it")
 
     def _freed(self, free):
         flow = free["flow"]

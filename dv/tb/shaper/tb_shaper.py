@@ -202,7 +202,10 @@ async def disable_and_enable(dut):
     env.offer(6, 1000)
     env.offer(6, 1000)
     await env.run_until(lambda e: len(e.flows[6].departures) == 1, 20000)
-    env.ready_stall = 2000
+    # Packet 1 waits about 8 us for G and enters a bypass register, where it
+    # can leave at G + lambda, before its DISABLE is tested. The egress is
+    # therefore held from the first departure until the FREE.
+    env.ready_stall = 1_000_000
     await env.run_until(lambda e: e.flows[6].scheduled is not None
                         and e.flows[6].buffered is not None, 40000)
     assert (int(dut.holding_o.value) >> 6) & 1
@@ -282,7 +285,7 @@ async def reset_under_traffic(dut):
 
 @cocotb.test()
 async def loop_latency(dut):
-    """Departure to the next entry of a backlogged flow that is already eligible."""
+    """Extraction to the next entry of a backlogged flow whose packets are eligible at once."""
     env = ShaperEnv(dut, seed=19, port_rate=to_rate(Fraction(1, 64)), overhead=0)
     await env.start()
     shape = FlowShape(to_rate(Fraction(1, 1000)), to_rate(Fraction(1, 500)), 100000, 100)
@@ -295,9 +298,11 @@ async def loop_latency(dut):
     spacing = [b.pop_cycle - a.pop_cycle for a, b in zip(packets[5:], packets[6:])]
     report(dut, f"extraction to next entry: {sorted(set(loops))} cycles, "
                 f"extraction spacing of one flow: {sorted(set(spacing))} cycles")
-    assert max(loops[5:]) <= 12
-    assert set(loops[5:]) == {6}
-    assert set(spacing) == {15}
+    # A packet entered in cycle e takes a free bypass register and leaves in
+    # e + 2. Its credit in e + 2 releases the next packet, which is tested in
+    # e + 12, finds the flow idle and enters, and its credit shows in e + 14.
+    assert set(loops[5:]) == {12}
+    assert set(spacing) == {12}
     env.final_checks()
 
 

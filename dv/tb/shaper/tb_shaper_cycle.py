@@ -26,7 +26,8 @@ from sps_model.fixed import RATE_FRAC  # noqa: E402
 from sps_model.params import FlowParams  # noqa: E402
 from sps_model.shaper import GcraChecker  # noqa: E402
 from sps_model.shaper_cycle import (CMD_DISABLE, CMD_ENABLE, ENTRY_TO_CREDIT,  # noqa: E402
-                                    LAMBDA_NS, Command, Inputs, Release, ShaperCycle)
+                                    ENTRY_TO_ROOT, LAMBDA_NS, RELEASE_TO_TEST, Command, Inputs,
+                                    Release, ShaperCycle)
 from shaper_env import DEPART, FLOW_PARAMS, FREE, GLOBAL_CFG, RELEASE, pack, unpack  # noqa: E402
 
 ONE = 1 << RATE_FRAC
@@ -227,7 +228,7 @@ class CycleEnv:
     def _idle_until(self):
         """Time of the next release or timer entry while nothing else is under way."""
         model = self.model
-        if (model.edd or model.events or model.feedback or model.credits or model.departs
+        if (model.scheduled() or model.events or model.feedback or model.credits or model.departs
                 or self.params or self.commands or self.script
                 or any(inputs.release is not None for inputs in self.inputs[model.cycle:])):
             return None
@@ -410,7 +411,13 @@ class CycleEnv:
     def _run_model(self):
         while self.model.cycle + ENTRY_TO_CREDIT < self.cycle:
             index = self.model.cycle
-            expected = self.model.step(self.inputs[index])
+            try:
+                expected = self.model.step(self.inputs[index])
+            except AssertionError:
+                # A design that went another way can overrun the model's own
+                # checks, so the mismatch that caused it is raised first
+                self.check()
+                raise
             self._compare(index, expected, self.seen[index], self.inputs[index])
 
     def _compare(self, index, expected, seen, inputs):
@@ -483,7 +490,7 @@ class CycleEnv:
         return f"flow {flow} seq {seq} ADT {adt}"
 
     def _context(self, expected, seen):
-        flows = {expected.credit, seen.credit}
+        flows = {expected.credit, seen.credit, expected.overdue, seen.count}
         if expected.depart is not None:
             flows.add(expected.depart.flow)
         if seen.depart is not None:
@@ -491,6 +498,11 @@ class CycleEnv:
         lines = []
         test = self.model.cycle - 1 - ENTRY_TO_CREDIT
         self.failure_cycle = test
+        places = ", ".join(f"{entry.flow} in the {entry.place} from cycle {entry.cycle} due "
+                           f"{entry.due}" for entry in self.model.scheduled())
+        root = self.model.last_root
+        lines.append(f"\n  model scheduler after cycle {self.model.cycle - 1}: "
+                     f"{places or 'empty'}, root {root.flow if root else 'none'}")
         use = self.model.stage.get(test)
         lines.append(f"\n  model test cycle {test}: "
                      + (f"{use[0]} of flow {use[1]}" if use else "free"))
@@ -499,7 +511,8 @@ class CycleEnv:
             departs = [d for d in self.model.departures if d.flow == flow][-2:]
             lines.append(f"\n  flow {flow}: model entries "
                          + ", ".join(f"seq {e.packet.ext_seq} cycle {e.cycle} by {e.path} "
-                                     f"ET {e.eligible} due {e.due}" for e in entries)
+                                     f"into the {e.place} ET {e.eligible} due {e.due}"
+                                     for e in entries)
                          + "; extractions "
                          + ", ".join(f"seq {d.ext_seq} cycle {d.extract_cycle}" for d in departs))
             state = self.model.flows[flow]
@@ -521,7 +534,10 @@ class CycleEnv:
         sustained.check(departure.adt, frame)
         assert not peak.violations and not sustained.violations, \
             f"flow {departure.flow} breaks GCRA at {departure.adt}"
-        assert departure.adt - departure.entry.eligible >= LAMBDA_NS
+        # A queue packet leaves from ET + lambda, a register packet after G + lambda
+        hold = departure.entry.hold
+        assert hold is None or departure.adt >= hold, \
+            f"flow {departure.flow} left at {departure.adt} before {hold}"
         self.departures.append(departure)
 
     # -------------------------------------------------------------------------
@@ -749,7 +765,7 @@ async def release_after_departure(dut):
 
 @cycle_test
 async def backlogged_flow_spacing(dut):
-    """A backlogged flow whose packets are eligible at once: one per 15 cycles."""
+    """A backlogged flow whose packets are eligible at once: one per 13 cycles."""
     env = await started(dut, seed=36, port_rate=rate(Fraction(1, 64)), overhead=0)
     flows = {5: shaping(Fraction(1, 5), 100, 100000, peak=Fraction(1, 2))}
     await setup_flows(env, flows)
@@ -760,7 +776,9 @@ async def backlogged_flow_spacing(dut):
     spacing = [b.extract_cycle - a.extract_cycle
                for a, b in zip(env.departures[4:], env.departures[5:])]
     report(dut, f"extraction spacing of one flow: {sorted(set(spacing))} cycles")
-    assert set(spacing) == {15}
+    # Entry, credit 2 cycles later, RELEASE one cycle after that and its
+    # test 10 cycles later, each packet leaving 2 cycles after its entry
+    assert set(spacing) == {13}
 
 
 @cycle_test
@@ -795,6 +813,303 @@ async def release_after_timer_entry(dut):
         fresh_entry = env.flow_departures(fresh)[-1].entry
         report(dut, f"timer entry in cycle {timer_entry.cycle}, fresh release tested in "
                     f"{timer_cycle + 1 + offset}, entered in {fresh_entry.cycle}")
+
+
+# =============================================================================
+# Bypass registers
+# =============================================================================
+
+
+# 4 ns for a 1,000-byte frame, so the pacer never holds an extraction
+FAST_PORT = rate(Fraction(1, 256))
+
+
+async def settled(env):
+    """Run until every command has been tested, so a RELEASE is tested 10 cycles on."""
+    while env.commands or env.model.events or any(
+            inputs.release is not None for inputs in env.inputs[env.model.cycle:]):
+        await env.step()
+
+
+async def entered_together(env, flows, ready_after, frozen=None):
+    """First packets of the flows, released in successive cycles with the egress held.
+
+    The egress is ready from ready_after cycles after the first entry. When
+    frozen is given, now does not advance into the entry cycle of that index.
+    """
+    await settled(env)
+    base = env.cycle + 2
+    for index, flow in enumerate(flows):
+        env.release_at(base + index, flow, 986)
+    first_entry = base + RELEASE_TO_TEST
+    env.hold_until = first_entry + ready_after
+    if frozen is not None:
+        await env.run(first_entry + frozen - env.cycle)
+        steps = env.steps
+        env.steps = [0]
+        await env.step()
+        env.steps = steps
+    await env.drain()
+    entries = [env.flow_departures(flow)[-1].entry for flow in flows]
+    assert [entry.cycle for entry in entries] == [first_entry + index
+                                                  for index in range(len(flows))], entries
+    return entries
+
+
+def departure_order(env, flows):
+    departures = sorted((d for d in env.departures if d.flow in flows),
+                        key=lambda departure: departure.extract_cycle)
+    return [d.flow for d in departures], [d.extract_cycle for d in departures]
+
+
+@cycle_test
+async def buffered_pair_spacing(dut):
+    """The two buffered packets of a flow leave 6 cycles apart at 128-byte frames."""
+    env = await started(dut, seed=61, port_rate=rate(Fraction(8, 100)), overhead=24)
+    flow = 5
+    await setup_flows(env, {flow: shaping(5, 128, 100000)})
+    await settled(env)
+    base = env.cycle + 2
+    env.release_at(base, flow, datagram(128, env.sources[flow].params))
+    env.release_at(base + 1, flow, datagram(128, env.sources[flow].params))
+    env.hold_until = base + 30
+    await env.drain()
+    first, second = env.flow_departures(flow)
+    report(dut, f"entries into {first.entry.place} and {second.entry.place} by "
+                f"{second.entry.path}, extractions {second.extract_cycle - first.extract_cycle} "
+                f"cycles and {second.adt - first.adt} ns apart")
+    assert first.entry.register == 0 and second.entry.register == 0
+    assert second.entry.path == "feedback"
+    assert second.extract_cycle - first.extract_cycle == 6
+
+
+@cycle_test
+async def registers_full(dut):
+    """Two registers taken, so two more packets enter the queue; the root after a pop leaves."""
+    env = await started(dut, seed=62, port_rate=FAST_PORT, overhead=0, steps=[2])
+    flows = {10: 3000, 11: 4000, 12: 1000, 13: 2000}
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau) for flow, tau in flows.items()})
+    entries = await entered_together(env, list(flows), 30)
+    order, cycles = departure_order(env, flows)
+    report(dut, f"places {[entry.place for entry in entries]}, departures {order} in cycles "
+                f"{cycles}")
+    assert [entry.register for entry in entries] == [0, 1, None, None]
+    assert order == [12, 13, 10, 11]
+    # Flow 13 is shown 4 cycles after the pop of flow 12 and leaves in that cycle
+    assert [b - a for a, b in zip(cycles, cycles[1:])] == [4, 4, 4]
+
+
+@cycle_test
+async def bypass_due_against_root(dut):
+    """A register packet due after the root's, then one due before it."""
+    env = await started(dut, seed=63, steps=[2])
+    rounds = [({20: 3000, 21: 4000, 22: 1000}, [22, 20, 21]),
+              ({23: 500, 24: 4000, 25: 1000}, [23, 25, 24])]
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau)
+                            for flows, _ in rounds for flow, tau in flows.items()})
+    for flows, expected in rounds:
+        entries = await entered_together(env, list(flows), 30)
+        order, cycles = departure_order(env, flows)
+        report(dut, f"places {[entry.place for entry in entries]}, dues "
+                    f"{[entry.due for entry in entries]}, departures {order}")
+        assert [entry.register for entry in entries] == [0, 1, None]
+        assert order == expected
+
+
+@cycle_test
+async def bypass_peak_hold(dut):
+    """A register packet held until now reaches G + lambda of RATE_X."""
+    env = await started(dut, seed=64, port_rate=rate(Fraction(1, 64)), overhead=0, steps=[2])
+    flow = 30
+    params = shaping(48, 128, 100000, peak=Fraction(1, 2))
+    await setup_flows(env, {flow: params})
+    await settled(env)
+    base = env.cycle + 2
+    env.release_at(base, flow, datagram(128, params))
+    env.release_at(base + 1, flow, datagram(128, params))
+    env.hold_until = base + 30
+    await env.drain()
+    first, second = env.flow_departures(flow)
+    peak = math.ceil(Fraction(128 * params.rate_x, ONE))
+    report(dut, f"second packet entered {second.entry.cycle - first.extract_cycle} cycles after "
+                f"the first extraction into {second.entry.place}, left "
+                f"{second.extract_cycle - first.extract_cycle} cycles and "
+                f"{second.adt - first.adt} ns after it, peak spacing {peak} ns")
+    assert peak == 24
+    assert second.entry.register == 0 and second.entry.path == "feedback"
+    assert second.entry.hold == first.adt + peak
+    # now of cycle c + 12 reaches G + lambda, and the extraction falls in that cycle
+    assert second.extract_cycle - first.extract_cycle == 12
+    assert second.adt - first.adt == peak
+
+
+@cycle_test
+async def root_change(dut):
+    """A register packet leaves in the cycle a new root is first shown."""
+    env = await started(dut, seed=65, port_rate=FAST_PORT, overhead=0, steps=[2])
+    # A root where none was shown, then a root in place of another
+    rounds = [{40: 3000, 41: 500, 42: 1000}, {43: 3000, 44: 500, 45: 2000, 46: 1000}]
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau)
+                            for flows in rounds for flow, tau in flows.items()})
+    for flows in rounds:
+        last = list(flows)[-1]
+        # The egress turns ready in the cycle that shows the last queue packet
+        entries = await entered_together(env, list(flows), len(flows) - 1 + ENTRY_TO_ROOT)
+        order, cycles = departure_order(env, flows)
+        shown = entries[-1].shown
+        report(dut, f"flow {last} shown at the root in cycle {shown}, departures {order} in "
+                    f"cycles {cycles}")
+        assert entries[1].register == 1 and entries[-1].register is None
+        assert order[:2] == [list(flows)[1], last]
+        assert cycles[0] == shown
+
+
+@cycle_test
+async def class_two_in_register(dut):
+    """Class II packets in the registers leave after a class I root due later."""
+    env = await started(dut, seed=66, steps=[2])
+    flows = {50: (100, 1), 51: (200, 1), 52: (5000, 0)}
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau, class_two=klass)
+                            for flow, (tau, klass) in flows.items()})
+    entries = await entered_together(env, list(flows), 30)
+    order, _ = departure_order(env, flows)
+    report(dut, f"dues {[entry.due for entry in entries]}, departures {order}")
+    assert [entry.register for entry in entries] == [0, 1, None]
+    assert order == [52, 50, 51]
+
+
+@cycle_test
+async def equal_keys_register_and_root(dut):
+    """Equal keys in a register and at the root leave in flow order."""
+    env = await started(dut, seed=67, steps=[2])
+    # The second and third entries see the same now, so due and IDD are equal
+    rounds = [({60: 6000, 67: 1000, 62: 1000}, [62, 67, 60]),
+              ({63: 6000, 64: 1000, 69: 1000}, [64, 69, 63])]
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau)
+                            for flows, _ in rounds for flow, tau in flows.items()})
+    for flows, expected in rounds:
+        entries = await entered_together(env, list(flows), 30, frozen=2)
+        order, _ = departure_order(env, flows)
+        report(dut, f"places {[entry.place for entry in entries]}, keys "
+                    f"{[(entry.due, entry.idd) for entry in entries]}, departures {order}")
+        assert [entry.register for entry in entries] == [0, 1, None]
+        assert (entries[1].due, entries[1].idd) == (entries[2].due, entries[2].idd)
+        assert order == expected
+
+
+async def released(env, releases, ready_after):
+    """RELEASEs at cycle offsets, the egress held until ready_after cycles past the first test.
+
+    Returns the cycle in which the first RELEASE is tested.
+    """
+    await settled(env)
+    base = env.cycle + 2
+    for offset, flow, length in releases:
+        env.release_at(base + offset, flow, length)
+    first_test = base + RELEASE_TO_TEST
+    env.hold_until = first_test + ready_after
+    return first_test
+
+
+def extractions(env, flows, first_test):
+    order, cycles = departure_order(env, flows)
+    return list(zip(order, [cycle - first_test for cycle in cycles]))
+
+
+@cycle_test
+async def held_register_passed(dut):
+    """A register packet held for G + lambda lets the root and the other register go."""
+    env = await started(dut, seed=68, port_rate=FAST_PORT, overhead=0, steps=[2])
+    held, other, root = 70, 71, 72
+    flows = {held: FlowParams(rate_x=rate(Fraction(26, 1024)), rate_t=rate(Fraction(100, 1024)),
+                              tau=100000, nominal_len=1024),
+             other: shaping(100 * 1000, 1000, 6000), root: shaping(100 * 1000, 1000, 5000)}
+    await setup_flows(env, flows)
+    first_test = await released(env, [(0, held, 1010), (1, held, 1010), (2, other, 986),
+                                      (3, root, 986)], 30)
+
+    # The egress takes the first departure and is then not ready until two
+    # cycles after the flow's second packet has entered register 0
+    ready = first_test + 30
+    await env.run(ready + 3 - env.cycle)
+    env.hold_until = ready + 6
+    await env.drain()
+    first, second = env.flow_departures(held)
+    seen = extractions(env, flows, first_test)
+    report(dut, f"held packet in {second.entry.place} until ADT + {second.entry.hold - first.adt} "
+                f"ns, extractions (flow, cycle) {seen}")
+    assert second.entry.register == 0 and second.entry.path == "feedback"
+    assert second.entry.hold == first.adt + 26
+    assert second.entry.due < min(env.flow_departures(flow)[0].entry.due for flow in (other, root))
+    assert seen == [(held, 30), (root, 36), (other, 40), (held, 44)]
+
+
+@cycle_test
+async def register_waits_for_queue(dut):
+    """A register packet that entered after a queue entry waits for q + 11."""
+    env = await started(dut, seed=69, port_rate=FAST_PORT, overhead=0, steps=[2])
+    # Flow 83 takes register 0, freed by flow 80 in its own entry cycle, one
+    # cycle after flow 82 entered the queue. It comes first, but only from q + 11.
+    flows = {80: 1000, 81: 3000, 82: 2000, 83: 500}
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau) for flow, tau in flows.items()})
+    entries = await entered_together(env, list(flows), 3)
+    first_test = entries[0].cycle
+    seen = extractions(env, flows, first_test)
+    report(dut, f"places {[entry.place for entry in entries]}, extractions (flow, cycle) {seen}")
+    assert [entry.register for entry in entries] == [0, 1, None, 0]
+    assert seen == [(80, 3), (81, 7), (83, 13), (82, 17)]
+
+
+@cycle_test
+async def bypass_exact_hold(dut):
+    """The hold of a buffered pair ends with now of the extraction cycle at G + lambda."""
+    env = await started(dut, seed=70, port_rate=rate(Fraction(8, 100)), overhead=24, steps=[2])
+    # ceil(L x RATE_X) of 11 and 12 ns at 128-byte frames, reached by now of
+    # the sixth cycle after the first extraction (ADT + 12)
+    peaks = {90: Fraction(21, 256), 91: Fraction(24, 256)}
+    flows = {flow: FlowParams(rate_x=rate(peak), rate_t=rate(Fraction(48, 256)), tau=100000,
+                              nominal_len=128) for flow, peak in peaks.items()}
+    await setup_flows(env, flows)
+    for flow, params in flows.items():
+        length = datagram(128, params)
+        await released(env, [(0, flow, length), (1, flow, length)], 20)
+        await env.drain()
+        first, second = env.flow_departures(flow)
+        peak = math.ceil(128 * peaks[flow])
+        report(dut, f"G + lambda = ADT + {peak} ns: second packet "
+                    f"{second.extract_cycle - first.extract_cycle} cycles and "
+                    f"{second.adt - first.adt} ns after the first")
+        assert second.entry.register == 0 and second.entry.path == "feedback"
+        assert second.entry.hold == first.adt + peak
+        assert second.extract_cycle - first.extract_cycle == 6
+
+
+@cycle_test
+async def register_entry_guard(dut):
+    """No extraction two cycles after a register entry when the root changed in between."""
+    env = await started(dut, seed=71, port_rate=FAST_PORT, overhead=0, steps=[2])
+    # Root hidden after a pop, then shown: flow 104 enters in 26 and is a
+    # candidate that comes first in 28, where flow 103 is shown again.
+    # Root replaced: flow 108, due before flow 107, is shown in 13, and flow
+    # 109, which entered in 11, is no candidate before q + 11 = 14.
+    rounds = [({100: 1000, 101: 6000, 102: 2000, 103: 3000, 104: 500}, 26, 20,
+               [(100, 20), (102, 24), (104, 29), (103, 33), (101, 37)]),
+              ({105: 1000, 106: 2000, 107: 4000, 108: 3000, 109: 500}, 11, 9,
+               [(105, 9), (109, 14), (106, 18), (108, 22), (107, 26)])]
+    await setup_flows(env, {flow: shaping(100 * 1000, 1000, tau)
+                            for flows, *_ in rounds for flow, tau in flows.items()})
+    for flows, late, ready_after, expected in rounds:
+        order = list(flows)
+        releases = [(index, flow, 986) for index, flow in enumerate(order[:-1])]
+        releases.append((late, order[-1], 986))
+        first_test = await released(env, releases, ready_after)
+        await env.drain()
+        entry = env.flow_departures(order[-1])[0].entry
+        seen = extractions(env, flows, first_test)
+        report(dut, f"flow {order[-1]} entered {entry.place} in {entry.cycle - first_test}, "
+                    f"extractions (flow, cycle) {seen}")
+        assert entry.cycle == first_test + late and entry.register == 0
+        assert seen == expected
 
 
 # =============================================================================
@@ -964,7 +1279,8 @@ def tied_due_dates(env):
 @cycle_test
 async def random_mixed(dut):
     """Both classes, equal and tied rates, releases all around the loop, port changes."""
-    rounds = 40 if LONG_RUN else 16
+    # The short run needs 20 rounds to place a release at every offset
+    rounds = 40 if LONG_RUN else 20
     env = CycleEnv(dut, seed=51, port_rate=rate(Fraction(1, 8)), overhead=24)
     env.playout_delay = (1, 26)
     env.after_departure = 0.5

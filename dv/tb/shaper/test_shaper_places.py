@@ -27,6 +27,7 @@ SOURCES = [
     "rtl/shaper/sps_regulator_pipe.sv",
     "rtl/shaper/sps_regulator_timer.sv",
     "rtl/shaper/sps_regulator.sv",
+    "rtl/shaper/sps_scheduler_bypass.sv",
     "rtl/shaper/sps_scheduler.sv",
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",

@@ -37,6 +37,7 @@ SHAPER_SOURCES = [
     "rtl/shaper/sps_regulator_pipe.sv",
     "rtl/shaper/sps_regulator_timer.sv",
     "rtl/shaper/sps_regulator.sv",
+    "rtl/shaper/sps_scheduler_bypass.sv",
     "rtl/shaper/sps_scheduler.sv",
     "rtl/shaper/sps_shaper.sv",
     "formal/sps_fifo_sva.sv",
@@ -97,11 +98,16 @@ def test_shaper():
     _run("sps_shaper", SHAPER_SOURCES, "tb_shaper", BUILD_DIR / "shaper")
 
 
-# Cycle tests that have failed before, and the long random case, run as nodes
-# of their own, so that a failure is reported alone and the known issues can
-# name it without hiding a failure of the others.
+# Cycle tests that have failed before, the long random case and the cases of
+# the bypass registers run as nodes of their own, so that a failure is
+# reported alone and the known issues can name it without hiding a failure of
+# the others.
 CYCLE_OWN_NODES = ["release_after_departure", "port_rate_change", "random_mixed",
-                   "release_after_timer_entry"]
+                   "release_after_timer_entry", "backlogged_flow_spacing",
+                   "buffered_pair_spacing", "registers_full", "bypass_due_against_root",
+                   "bypass_peak_hold", "root_change", "class_two_in_register",
+                   "equal_keys_register_and_root", "held_register_passed",
+                   "register_waits_for_queue", "bypass_exact_hold", "register_entry_guard"]
 
 
 @pytest.mark.parametrize("case", ["agreement"] + CYCLE_OWN_NODES)
