@@ -184,9 +184,11 @@ keeps growing. Each test requires the checks below.
 The bound is taken from the interface specification, not from a run. It is
 the sum of one TICK (a flow's anchor places its deadlines up to one TICK
 after its arrivals), two cycles per packet of a batch due together (one
-regulator test for its entry and one for its departure), two flow loops of
-15 cycles, the departure granularity of 33 ns, the pacer slack of 4 ns and
-the 3 ns step of ``now``. The floor of −7 ns is the pacer slack and the step
+regulator test for its entry and one for its departure), the 34 cycles in
+which a flow's third packet follows its two buffered ones (the credit round
+trip of about 24 cycles and the 10 cycles to the test of its RELEASE), the
+departure granularity of 33 ns, the pacer slack of 4 ns and the 3 ns step
+of ``now``. The floor of −7 ns is the pacer slack and the step
 of ``now``. Each test writes its port rate, lag and growth to a text file
 of the build folder and its departures to a CSV file beside it.
 
@@ -195,20 +197,20 @@ The tests are listed below.
 ============================================== ============================================ =========
 Test                                           Traffic                                      Lag bound
 ============================================== ============================================ =========
-test_line_rate.line_rate_128_byte_frames       12,000 packets, copies on both legs two      240 ns
+test_line_rate.line_rate_128_byte_frames       12,000 packets, copies on both legs two      248 ns
                                                cycles apart, eight flows weighted 8, 6, 4,
                                                3, 2, 2, 1 and 1, TICK 100 ns, DELAY
                                                4,000 ns, RATE_T at 1/0.7 of each flow's
                                                rate, rings of 512, awready low for 400 ns
                                                halfway, at most 64 reads outstanding
-test_port_lag.three_flows_shared_deadlines     10,000 packets on leg 0, three flows of 36,  240 ns
+test_port_lag.three_flows_shared_deadlines     10,000 packets on leg 0, three flows of 36,  248 ns
                                                32 and 32 %, TICK 100 ns, DELAY 3,000 ns,
                                                RATE_T and RATE_X zero
-test_port_lag.three_flows_distinct_deadlines   10,000 packets on leg 0, three flows of 34,  108 ns
+test_port_lag.three_flows_distinct_deadlines   10,000 packets on leg 0, three flows of 34,  116 ns
                                                33 and 33 %, TICK 1 ns, so that no two
                                                packets share a deadline, DELAY 3,000 ns,
                                                RATE_T and RATE_X zero
-test_port_lag.eight_flows_paced                12,000 packets on leg 0, eight flows of 30,  240 ns
+test_port_lag.eight_flows_paced                12,000 packets on leg 0, eight flows of 30,  248 ns
                                                20, 15, 10, 10, 5, 5 and 5 %, TICK 100 ns,
                                                DELAY 3,000 ns, RATE_T at 1.5 and RATE_X at
                                                3 times each flow's rate, TAU 20 µs
@@ -270,7 +272,7 @@ sps_regulator_pipe   Each departure writes TDT = max{ADT, TDT} + L x       Compl
 The proof of sps_regulator_pipe (``make formal``, tasks tdt_prove and
 tdt4_prove) assumes what the shaper around the pipeline guarantees: the
 departures of one flow at least five cycles apart (the scheduler extracts a
-flow at most once in 15 cycles) and no departure of a flow behind its first
+flow at most once in six cycles) and no departure of a flow behind its first
 entry (a first entry needs the flow out of the scheduler). The bound
 sps_regulator_pipe_sva.sv checks both as assertions in every shaper run,
 with the properties. The period is the departure's L x RATE_T as the

@@ -17,7 +17,8 @@ from scoreboard import check_all
 
 CYCLE_NS = 25 / 12
 NOW_STEP_NS = 3
-FLOW_LOOP_CYCLES = 15
+CREDIT_ROUND_TRIP_CYCLES = 24
+RELEASE_TO_TEST_CYCLES = 10
 DEPARTURE_GRANULARITY_NS = 33
 WINDOW = 1_000
 
@@ -36,8 +37,10 @@ WINDOW = 1_000
 #   entry of a batch   2 x batch cycles      one regulator test per packet due
 #                                            together and one per departure (12.5),
 #                                            batch = ceil(TICK / slot)
-#   flow loop          2 x 15 cycles         two packets of one flow left at the
-#                                            end of a batch (12.4)
+#   third packet       24 + 10 cycles        a flow's two buffered packets leave
+#                                            together, and its third waits for the
+#                                            credit round trip (12.4) and the test
+#                                            of its RELEASE (12.5)
 #   granularity        33 ns                 departure granularity (12.4)
 #   pacer and launch   4 ns + 3 ns           pacer slack (12.3) and the step of now
 #                                            at the launch (13.3)
@@ -50,7 +53,7 @@ def lag_bound_ns(tick_ns, slot_ns):
     batch = math.ceil(tick_ns / slot_ns)
     return (tick_ns
             + 2 * batch * CYCLE_NS
-            + 2 * FLOW_LOOP_CYCLES * CYCLE_NS
+            + (CREDIT_ROUND_TRIP_CYCLES + RELEASE_TO_TEST_CYCLES) * CYCLE_NS
             + DEPARTURE_GRANULARITY_NS
             + PACER_SLACK_NS + NOW_STEP_NS)
 
