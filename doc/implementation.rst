@@ -6,7 +6,7 @@ Basilicata-SPS implementation
 ======
 
 The block is synthesized whole for ASAP7 at the slow corner with a 480 MHz
-clock (``make synth``). At about 530,000 cells it is above the 40,000 at which
+clock (``make synth``). At about 540,000 cells it is above the 40,000 at which
 a block is laid out whole, so the layout takes each unit alone from the same
 configuration (pnr/config.mk) and the same constraints (syn/sps_top.sdc),
 at the WC and BC corners (``make pnr PNR_UNITS=<unit>``). Each routed netlist
@@ -67,9 +67,14 @@ in ps, measured by ``make pnr`` (layout and timing) and ``make signoff``
 (``equiv-unit/<unit>``). Every routed netlist listed is equal to its RTL.
 The regulator and the playout were split into parts after release 1.0
 (Section 2.2). The units whose RTL changed were laid out and proved equal
-again, and the others keep the figures of release 1.0. The playout's own
-logic is laid out with its parts as black boxes and proved equal to its RTL
-with the same parts as black boxes (Section 2.2).
+again, and the others keep the figures of release 1.0. The bypass registers
+of the shaper (sps_scheduler_bypass in the scheduler, the queue's next-root
+outputs and the regulator's admit ports) changed sps_pqueue, sps_regulator,
+sps_scheduler and sps_play_timer, and these four were laid out and proved
+equal again on commit 6d4c5ad. The playout timer leaves the new outputs of
+its queue unconnected, and its layout gave the same figures as before. The
+playout's own logic is laid out with its parts as black boxes and proved
+equal to its RTL with the same parts as black boxes (Section 2.2).
 
 =================== ========= ======== ======== ============== ============== ================
 Unit                Parameter Cells    Area um2 WC setup/hold  BC setup/hold  Recovery/removal
@@ -96,10 +101,10 @@ sps_play_search               1,862    235      172.4 / 10.5   505.6 / 7.7    12
 sps_play_output               9,831    1,281    707.6 / 13.1   1083.0 / 10.1  1123.3 / 54.0
 sps_playout         CREDITS 2 71,995   42,663   175.8 / 18.8   521.6 / 7.7    575.0 / 24.2
 sps_shaper_release            13,753   3,857    329.9 / 8.8    1087.5 / 8.5   1052.5 / 53.2
-sps_pqueue          LEAVES 64 45,098   6,476    317.8 / 9.6    930.4 / 8.3    817.5 / 36.4
-sps_regulator       FLOWS 64  84,417   15,257   181.3 / 14.5   828.5 / 8.3    565.9 / 47.0
+sps_pqueue          LEAVES 64 44,953   6,457    328.0 / 10.0   675.8 / 8.5    848.7 / 34.7
+sps_regulator       FLOWS 64  86,774   15,412   154.4 / 35.7   819.1 / 6.6    528.3 / 40.5
 sps_regulator_pipe            43,420   18,707   143.0 / 15.5   799.0 / 8.5    479.2 / 47.5
-sps_scheduler       FLOWS 64  61,572   11,939   230.3 / 15.8   539.3 / 8.6    644.2 / 26.7
+sps_scheduler       FLOWS 64  68,091   12,791   134.2 / 21.9   492.5 / 8.3    631.1 / 32.6
 =================== ========= ======== ======== ============== ============== ================
 
 Cells are counted after layout and include the tap cells and the buffers
@@ -238,9 +243,11 @@ of the own logic would prefix the names of its registers, which the checker
 pairs with those of the reference. It compared 294 outputs and 21,426 pins
 of 144 boxes (the 136 macros and the 8 parts) and found them equal.
 
-The whole design synthesized after the split (``make synth``) has a worst
-slack of +30.1 ps, 533,480 cells, 113,666 registers, 640 macros and
-263,625 um2, and the gate-level test (``make gate``) passes on its netlist.
+The whole design synthesized on commit 6d4c5ad, with the shaper's bypass
+registers (``make synth``), has a worst slack of +55.2 ps, 540,660 cells,
+114,248 registers, 640 macros and 264,492 um2. The gate-level test
+(``make gate``) passes on its netlist, with 49 registers read and the 80
+frames of one flow sent and counted.
 
 3 PTP core
 ==========
