@@ -28,6 +28,15 @@ def spaced(name):
     return f"{name} " if name.startswith("\\") else name
 
 
+def declaration(kind, name, width):
+    bus = f" [{width[0]}:{width[1]}]" if width else ""
+    return f"  {kind}{bus} {spaced(name)};"
+
+
+def instance(master, name, pins):
+    return f"  {master} {spaced(name)} (\n    " + ",\n    ".join(pins) + "\n  );"
+
+
 def join_bits(bits):
     bits = [spaced(bit) for bit in bits]
     return bits[0] if len(bits) == 1 else "{ " + ", ".join(bits) + " }"
@@ -172,16 +181,14 @@ def partition(text, top, core_name, box_masters):
     names = [name for _, name, _ in kept] + [name for _, name, _ in declarations]
     lines = [f"module {top}({', '.join(names)});"]
     for kind, name, width in kept + declarations:
-        bus = f" [{width[0]}:{width[1]}]" if width else ""
-        lines.append(f"  {kind}{bus} {spaced(name)};")
+        lines.append(declaration(kind, name, width))
     for _, name, width in wires:
         if name in rename:
             continue
-        bus = f" [{width[0]}:{width[1]}]" if width else ""
-        lines.append(f"  wire{bus} {spaced(name)};")
+        lines.append(declaration("wire", name, width))
     for master, name, connections in cells:
         pins = [f".{pin}({join_bits([rename.get(bit, bit) for bit in bits])})" for pin, bits in connections]
-        lines.append(f"  {master} {spaced(name)} (\n    " + ",\n    ".join(pins) + "\n  );")
+        lines.append(instance(master, name, pins))
     lines.append("endmodule")
     core = before + "\n".join(lines) + after
 
@@ -189,11 +196,10 @@ def partition(text, top, core_name, box_masters):
     # instance beside the boxes
     lines = [f"module {top}({', '.join(name for _, name, _ in ports)});"]
     for kind, name, width in ports + wires:
-        bus = f" [{width[0]}:{width[1]}]" if width else ""
-        lines.append(f"  {kind}{bus} {spaced(name)};")
+        lines.append(declaration(kind, name, width))
     for master, name, connections in boxes:
         pins = [f".{pin}({join_bits(bits)})" for pin, bits in connections]
-        lines.append(f"  {master} {spaced(name)} (\n    " + ",\n    ".join(pins) + "\n  );")
+        lines.append(instance(master, name, pins))
     pins = [f".{name}({name})" for _, name, _ in kept]
     pins += [f".{name}({join_bits(bits)})" for name, bits in wrapper_pins]
     lines.append(f"  {core_name} u_core (\n    " + ",\n    ".join(pins) + "\n  );")
@@ -255,22 +261,20 @@ def join(wrapper_text, core_text, top, core_name):
 
     lines = [f"module {top}({', '.join(name for _, name, _ in ports)});"]
     for kind, name, width in ports + wires:
-        bus = f" [{width[0]}:{width[1]}]" if width else ""
-        lines.append(f"  {kind}{bus} {spaced(name)};")
+        lines.append(declaration(kind, name, width))
     for _, name, width in core_wires:
         if name in core_widths:
             continue
-        bus = f" [{width[0]}:{width[1]}]" if width else ""
-        lines.append(f"  wire{bus} {spaced(rename(name))};")
+        lines.append(declaration("wire", rename(name), width))
     for master, name, connections in boxes:
         pins = [f".{pin}({join_bits(bits)})" for pin, bits in connections]
-        lines.append(f"  {master} {spaced(name)} (\n    " + ",\n    ".join(pins) + "\n  );")
+        lines.append(instance(master, name, pins))
     for master, name, connections in cells:
         pins = []
         for pin, bits in connections:
             mapped = [rename(bit) for bit in bits]
             pins.append(f".{pin}({join_bits(mapped) if mapped else ''})")
-        lines.append(f"  {master} {spaced(name)} (\n    " + ",\n    ".join(pins) + "\n  );")
+        lines.append(instance(master, name, pins))
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
