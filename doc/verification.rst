@@ -107,6 +107,10 @@ Regulator, entry, delta               12.1      tb_shaper first_packet_delta, id
 Scheduler and port pacer              12.3      tb_shaper saturated_port; cycle port_rate_change, random_mixed,
                                                 same_release_time; test_full_scale.full_scale_run (512 flows);
                                                 test_scheduling.edd_order_under_congestion (top level)
+Bypass registers                      12.3-12.4 cycle buffered_pair_spacing, registers_full, bypass_due_against_root,
+                                                held_register_passed, register_waits_for_queue, bypass_exact_hold,
+                                                register_entry_guard, root_change, class_two_in_register,
+                                                equal_keys_register_and_root, bypass_peak_hold; test_port_lag (all)
 Shaper timing                         12.5      tb_shaper_cycle (all cases, cycle for cycle)
 Rewrite and checksums                 13.2      test_egress test_rewrite_random, test_checksum_carries; every top-level capture
 Launch hold and late launch           13.3      test_egress test_launch_hold, test_late_launch_stall,
@@ -310,6 +314,10 @@ merge         state forwarding at each distance, resync and far resync, loss and
               credit empty, FREE waiting and contending, stale by sequence, FREE that
               moves B
 playout       release, skip, late copy, flush, time map forwarding, hold and jump
+shaper        bypass extraction, second register taken, both registers full, entry into
+              the queue, a held or waiting register packet passed by the root, a hold or
+              wait ending in the cycle of its extraction, an extraction after a root
+              change, an extraction held by the guard
 egress        64 reads outstanding, rready low, read error, launch held and late
 regs          refused command, drained flow, command stall, interrupt set and clear in
               one cycle, counter forwarding, deferral, read with an event, AXI4-Lite
