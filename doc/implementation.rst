@@ -73,7 +73,8 @@ outputs and the regulator's admit ports) changed sps_pqueue, sps_regulator,
 sps_scheduler and sps_play_timer, and these four were laid out and proved
 equal again on commit 6d4c5ad. The playout timer leaves the new outputs of
 its queue unconnected, and its layout gave the same figures as before. The
-playout's own logic is laid out with its parts as black boxes and proved
+registers, whose AXI4-Lite slave had moved to the common wrappers, were laid
+out and proved equal again on commit 1a8f1f5. The playout's own logic is laid out with its parts as black boxes and proved
 equal to its RTL with the same parts as black boxes (Section 2.2).
 
 =================== ========= ======== ======== ============== ============== ================
@@ -83,7 +84,7 @@ sps_rx_parser                 34,836   14,542   619.3 / 17.8   993.4 / 6.0    70
 sps_flow_lookup               23,883   10,964   592.3 / 37.3   693.8 / 9.0    841.2 / 81.9
 sps_merge                     48,624   19,628   205.2 / 19.4   572.5 / 7.9    300.8 / 40.3
 sps_buffer_writer             22,771   4,113    713.4 / 18.8   1092.0 / 12.8  1192.4 / 31.8
-sps_regs                      21,626   13,591   632.3 / 18.8   706.8 / 17.4   830.8 / 86.6
+sps_regs                      21,335   13,571   555.8 / 20.6   668.6 / 17.1   730.9 / 86.2
 sps_stats                     57,169   29,177   248.8 / 38.3   1035.1 / 10.9  621.0 / 163.0
 sps_time_base                 369      42       858.7 / 14.4   1150.5 / 16.2  1204.6 / 16.2
 sps_egress_reader             32,425   9,550    182.1 / 16.3   826.1 / 10.4   937.0 / 27.0
