@@ -12,9 +12,9 @@ module sps_ptp_counters
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
 
-  // One pulse per counted event
+  // Events of the cycle, one per port counter and up to two per core counter
   input  logic [PORTS-1:0][PORT_COUNTERS-1:0]  port_event_i,
-  input  logic [CORE_COUNTERS-1:0]             core_event_i,
+  input  logic [CORE_COUNTERS-1:0][1:0]        core_event_i,
 
   // Software clear, one-hot over the counters
   input  logic [PORTS-1:0][PORT_COUNTERS-1:0]  port_clear_i,
@@ -33,17 +33,20 @@ module sps_ptp_counters
   // Counters
   // ===========================================================================
 
-  // A clear and an event in one cycle leave the count at one, so no event
-  // is lost to a clear.
+  // A clear and events in one cycle leave the count at the events, so no
+  // event is lost to a clear.
   function automatic logic [COUNT_W-1:0] next_count(input logic [COUNT_W-1:0] count,
-                                                    input logic               count_event,
+                                                    input logic [1:0]         events,
                                                     input logic               clear);
+    logic [COUNT_W:0] sum;
+
+    sum = {1'b0, count} + (COUNT_W + 1)'(events);
     if (clear) begin
-      return COUNT_W'(count_event);
-    end else if (count_event && count != '1) begin
-      return count + 1'b1;
+      return COUNT_W'(events);
+    end else if (sum[COUNT_W]) begin
+      return '1;
     end
-    return count;
+    return sum[COUNT_W-1:0];
   endfunction
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0][COUNT_W-1:0] port_count_q;
@@ -57,7 +60,7 @@ module sps_ptp_counters
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned index = 0; index < PORT_COUNTERS; index++) begin
           port_count_q[port][index] <= next_count(port_count_q[port][index],
-                                                  port_event_i[port][index],
+                                                  {1'b0, port_event_i[port][index]},
                                                   port_clear_i[port][index]);
         end
       end
@@ -101,10 +104,12 @@ module sps_ptp_counters
 
 `ifdef SPS_ASSERTIONS_ON
   logic [CORE_COUNTERS-1:0] core_full;
+  logic [CORE_COUNTERS-1:0] core_counted;
 
   always_comb begin
     for (int unsigned index = 0; index < CORE_COUNTERS; index++) begin
-      core_full[index] = (core_count_q[index] == '1);
+      core_full[index]    = (core_count_q[index] == '1);
+      core_counted[index] = (core_event_i[index] != '0);
     end
   end
 `endif
@@ -115,8 +120,9 @@ module sps_ptp_counters
                                    |=> (core_full & $past(core_full & ~core_clear_i))
                                        == $past(core_full & ~core_clear_i))
 
-  `SPS_COVER(c_counters_clear_event, (core_clear_i & core_event_i) != '0)
-  `SPS_COVER(c_counters_saturated, (core_full & core_event_i) != '0)
+  `SPS_COVER(c_counters_clear_event, (core_clear_i & core_counted) != '0)
+  `SPS_COVER(c_counters_saturated, (core_full & core_counted) != '0)
+  `SPS_COVER(c_counters_two_events, core_event_i[CCNT_STALE_EPOCH] == 2'd2)
 
   // verilog_format: on
 

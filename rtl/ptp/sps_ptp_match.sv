@@ -37,7 +37,6 @@ module sps_ptp_match
   localparam int unsigned WHOLE_W = 35;
   localparam int unsigned HALF_W = CF_W / 2;
   localparam int unsigned SEQ_W = 16;
-  localparam int unsigned OWED_W = 4;
   localparam int unsigned LATENCY = 9;
 
   localparam logic [BODY_NS_W-1:0] BODY_NS_LIMIT = BODY_NS_W'(1_000_000_000);
@@ -244,23 +243,6 @@ module sps_ptp_match
       operands.b_ns   = in_body_ns_q;
       operands.first  = in_correction_q;
       operands.epoch  = in_epoch_q;
-    end
-  end
-
-  // Stale drops of both directions in one cycle owe a second pulse
-  logic [OWED_W-1:0] owed_q;
-  logic [  OWED_W:0] stale_total;
-  logic              stale_pulse;
-
-  assign stale_total = (OWED_W + 1)'(owed_q) + (OWED_W + 1)'(in_rx_stale_q)
-                     + (OWED_W + 1)'(in_tx_stale_q);
-  assign stale_pulse = stale_total != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= OWED_W'(stale_total - (OWED_W + 1)'(stale_pulse));
     end
   end
 
@@ -605,7 +587,7 @@ module sps_ptp_match
       events_q.follow_up_unmatched  <= in_follow_q && !follow_match;
       events_q.delay_resp_unmatched <= in_resp_q && !resp_match;
       events_q.delay_resp_no_sync   <= no_sync && !clear_i;
-      events_q.stale_epoch          <= stale_pulse;
+      events_q.stale_epoch          <= 2'(in_rx_stale_q) + 2'(in_tx_stale_q);
       events_q.sync_sample          <= s7_valid_q && !clear_i && (s7_sample_q.kind == SAMPLE_SYNC);
       events_q.delay_sample         <= s7_valid_q && !clear_i && (s7_sample_q.kind == SAMPLE_DELAY);
       events_q.bad_origin           <= bad_origin;
@@ -635,7 +617,6 @@ module sps_ptp_match
   `SPS_ASSERT(a_match_rx_known, rx_valid_i |-> !$isunknown(rx_msg_i))
   `SPS_ASSERT(a_match_tx_known, tx_valid_i |-> !$isunknown(tx_msg_i))
   `SPS_ASSERT(a_match_sample_known, sample_valid_o |-> !$isunknown(sample_o))
-  `SPS_ASSERT(a_match_owed_room, owed_q != '1)
   `SPS_ASSERT(a_match_clear_drains, clear_i |=> !sample_valid_o [* (LATENCY - 1)])
   `SPS_ASSERT(a_match_near_range,
               sample_valid_o && !sample_o.far |-> ($signed(sample_o.value) < NEAR_LIMIT)

@@ -267,16 +267,17 @@ package sps_ptp_pkg;
     logic [FREQ_MAX_W-1:0] freq_max;
   } ptp_servo_cfg_t;
 
-  // Matcher drops and events, one pulse each
+  // Matcher drops and events, one pulse each but the stale count, which is
+  // 2 when a stale Sync and a stale Delay_Req arrive together
   typedef struct packed {
-    logic sync_replaced;
-    logic follow_up_unmatched;
-    logic delay_resp_unmatched;
-    logic delay_resp_no_sync;
-    logic stale_epoch;
-    logic sync_sample;
-    logic delay_sample;
-    logic bad_origin;
+    logic       sync_replaced;
+    logic       follow_up_unmatched;
+    logic       delay_resp_unmatched;
+    logic       delay_resp_no_sync;
+    logic [1:0] stale_epoch;
+    logic       sync_sample;
+    logic       delay_sample;
+    logic       bad_origin;
   } ptp_match_events_t;
 
   // Servo drops and events, one pulse each

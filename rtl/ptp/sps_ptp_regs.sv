@@ -599,7 +599,7 @@ module sps_ptp_regs
   // ===========================================================================
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event;
-  logic [CORE_COUNTERS-1:0]            core_event;
+  logic [CORE_COUNTERS-1:0][1:0]       core_event;
   logic [IRQ_BITS-1:0]                 irq_event;
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_clear;
   logic [CORE_COUNTERS-1:0]            core_clear;

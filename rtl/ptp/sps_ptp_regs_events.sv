@@ -30,7 +30,7 @@ module sps_ptp_regs_events
 
   // Counter and status bits, one cycle later
   output logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event_o,
-  output logic [CORE_COUNTERS-1:0]            core_event_o,
+  output logic [CORE_COUNTERS-1:0][1:0]       core_event_o,
   output logic [IRQ_BITS-1:0]                 irq_event_o
 );
 
@@ -39,7 +39,7 @@ module sps_ptp_regs_events
   // ===========================================================================
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event;
-  logic [CORE_COUNTERS-1:0]            core_event;
+  logic [CORE_COUNTERS-1:0][1:0]       core_event;
 
   always_comb begin
     port_event = '0;
@@ -60,26 +60,26 @@ module sps_ptp_regs_events
     end
 
     core_event                            = '0;
-    core_event[CCNT_EXT0_RECORD_DROP]     = record_drop_i[2*PORTS];
-    core_event[CCNT_EXT1_RECORD_DROP]     = record_drop_i[2*PORTS+1];
-    core_event[CCNT_SYNC_REPLACED]        = match_events_i.sync_replaced;
-    core_event[CCNT_FOLLOW_UP_UNMATCHED]  = match_events_i.follow_up_unmatched;
-    core_event[CCNT_DELAY_RESP_UNMATCHED] = match_events_i.delay_resp_unmatched;
-    core_event[CCNT_DELAY_RESP_NO_SYNC]   = match_events_i.delay_resp_no_sync;
+    core_event[CCNT_EXT0_RECORD_DROP]     = {1'b0, record_drop_i[2*PORTS]};
+    core_event[CCNT_EXT1_RECORD_DROP]     = {1'b0, record_drop_i[2*PORTS+1]};
+    core_event[CCNT_SYNC_REPLACED]        = {1'b0, match_events_i.sync_replaced};
+    core_event[CCNT_FOLLOW_UP_UNMATCHED]  = {1'b0, match_events_i.follow_up_unmatched};
+    core_event[CCNT_DELAY_RESP_UNMATCHED] = {1'b0, match_events_i.delay_resp_unmatched};
+    core_event[CCNT_DELAY_RESP_NO_SYNC]   = {1'b0, match_events_i.delay_resp_no_sync};
     core_event[CCNT_STALE_EPOCH]          = match_events_i.stale_epoch;
-    core_event[CCNT_SYNC_SAMPLES]         = match_events_i.sync_sample;
-    core_event[CCNT_DELAY_SAMPLES]        = match_events_i.delay_sample;
-    core_event[CCNT_SERVO_SAMPLES]        = servo_events_i.sample_taken;
-    core_event[CCNT_SAMPLE_REPLACED]      = servo_events_i.sample_replaced;
-    core_event[CCNT_DELAY_OUTLIER]        = servo_events_i.delay_outlier;
-    core_event[CCNT_DELAY_NEGATIVE]       = servo_events_i.delay_negative;
-    core_event[CCNT_FAR_SAMPLES]          = servo_events_i.far_sample;
-    core_event[CCNT_SERVO_STEPS]          = servo_events_i.step;
-    core_event[CCNT_RESULT_STALE]         = clock_events_i.servo_result_stale;
-    core_event[CCNT_STEP_OVERRIDDEN]      = clock_events_i.servo_step_overridden;
-    core_event[CCNT_SW_STEPS]             = sw_step_i;
-    core_event[CCNT_SAMPLE_STALE]         = servo_events_i.sample_stale;
-    core_event[CCNT_BAD_ORIGIN]           = match_events_i.bad_origin;
+    core_event[CCNT_SYNC_SAMPLES]         = {1'b0, match_events_i.sync_sample};
+    core_event[CCNT_DELAY_SAMPLES]        = {1'b0, match_events_i.delay_sample};
+    core_event[CCNT_SERVO_SAMPLES]        = {1'b0, servo_events_i.sample_taken};
+    core_event[CCNT_SAMPLE_REPLACED]      = {1'b0, servo_events_i.sample_replaced};
+    core_event[CCNT_DELAY_OUTLIER]        = {1'b0, servo_events_i.delay_outlier};
+    core_event[CCNT_DELAY_NEGATIVE]       = {1'b0, servo_events_i.delay_negative};
+    core_event[CCNT_FAR_SAMPLES]          = {1'b0, servo_events_i.far_sample};
+    core_event[CCNT_SERVO_STEPS]          = {1'b0, servo_events_i.step};
+    core_event[CCNT_RESULT_STALE]         = {1'b0, clock_events_i.servo_result_stale};
+    core_event[CCNT_STEP_OVERRIDDEN]      = {1'b0, clock_events_i.servo_step_overridden};
+    core_event[CCNT_SW_STEPS]             = {1'b0, sw_step_i};
+    core_event[CCNT_SAMPLE_STALE]         = {1'b0, servo_events_i.sample_stale};
+    core_event[CCNT_BAD_ORIGIN]           = {1'b0, match_events_i.bad_origin};
   end
 
   // ===========================================================================
@@ -105,7 +105,7 @@ module sps_ptp_regs_events
   // ===========================================================================
 
   logic [PORTS-1:0][PORT_COUNTERS-1:0] port_event_q;
-  logic [CORE_COUNTERS-1:0]            core_event_q;
+  logic [CORE_COUNTERS-1:0][1:0]       core_event_q;
   logic [IRQ_BITS-1:0]                 irq_event_q;
 
   // Events are counted one cycle after their pulse

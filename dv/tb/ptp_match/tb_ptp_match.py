@@ -46,6 +46,12 @@ SAMPLE_FIELDS = (("kind", 1), ("far", 1), ("value", 64), ("far_sec", 48), ("far_
                  ("epoch", 4))
 EVENT_NAMES = ("sync_replaced", "follow_up_unmatched", "delay_resp_unmatched",
                "delay_resp_no_sync", "stale_epoch", "sync_sample", "delay_sample", "bad_origin")
+EVENT_FIELDS = tuple((name, 2 if name == "stale_epoch" else 1) for name in EVENT_NAMES)
+
+# Drops judged on arrival leave the matcher two cycles after the message
+ARRIVAL_EVENTS = ("sync_replaced", "follow_up_unmatched", "delay_resp_unmatched", "stale_epoch",
+                  "bad_origin")
+ARRIVAL_LATENCY = 2
 
 
 def pack(layout, values):
@@ -95,6 +101,7 @@ class MatchBench:
         self.samples = []
         self.no_sync = deque()
         self.discarded = 0
+        self.arrival = {}
 
     async def start(self):
         dut = self.dut
@@ -144,6 +151,8 @@ class MatchBench:
         sample = self.model.cycle(self.epoch, rx=rx, tx=tx)
         for name in self.model.pulses:
             self.model_counts[name] += 1
+        self.arrival[self.clocks + ARRIVAL_LATENCY] = [self.model.pulses.count(name)
+                                                       for name in ARRIVAL_EVENTS]
         if "delay_resp_no_sync" in self.model.pulses:
             self.no_sync.append(self.clocks)
         if sample is not None:
@@ -170,9 +179,12 @@ class MatchBench:
 
     def _check(self):
         dut = self.dut
-        events = unpack(tuple((name, 1) for name in EVENT_NAMES), int(dut.events_o.value))
+        events = unpack(EVENT_FIELDS, int(dut.events_o.value))
         for name, value in events.items():
             self.counts[name] += value
+        want = self.arrival.pop(self.clocks, [0] * len(ARRIVAL_EVENTS))
+        got = [events[name] for name in ARRIVAL_EVENTS]
+        assert got == want, f"clock {self.clocks}: {ARRIVAL_EVENTS} {got}, model {want}"
         valid = int(dut.sample_valid_o.value)
         due = self.expected and self.expected[0][0] == self.clocks
         assert not self.expected or self.expected[0][0] >= self.clocks, "sample missed"
@@ -479,6 +491,27 @@ async def stale_in_both_directions(dut):
     await bench.drain()
     bench.check_counts()
     assert bench.counts["stale_epoch"] == 2 * pairs, bench.counts
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def stale_pairs_in_a_row(dut):
+    # A stale Sync and a stale Delay_Req in each of 40 cycles in a row: both
+    # drops of a cycle are counted in that cycle, with no backlog to overflow
+    rng = random.Random(8)
+    bench = MatchBench(dut)
+    await bench.start()
+    traffic = Traffic(rng, bench)
+    traffic.source = lambda: (PARENT, DOMAIN)
+    for _ in range(40):
+        sync, _ = traffic.sync(rng.random() < 0.5)
+        request, _ = traffic.delay_req()
+        request = replace(request, domain=DOMAIN)
+        bench.epoch = (bench.epoch + 1) % 16
+        await bench.tick(rx=replace(sync, epoch=(bench.epoch - 1) % 16),
+                         tx=replace(request, epoch=(bench.epoch - 1) % 16))
+    await bench.drain()
+    bench.check_counts()
+    assert bench.counts["stale_epoch"] == 80, bench.counts
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")

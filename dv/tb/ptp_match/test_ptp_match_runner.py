@@ -22,7 +22,8 @@ SOURCES = [
 ]
 
 TESTS = ["random_exchanges", "back_to_back", "epoch_inside_exchange", "configuration_writes",
-         "stale_in_both_directions", "bad_origin", "clear_discards_pipeline"]
+         "stale_in_both_directions", "stale_pairs_in_a_row", "bad_origin",
+         "clear_discards_pipeline"]
 
 
 def build_dir():

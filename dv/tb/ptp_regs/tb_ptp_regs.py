@@ -1018,6 +1018,44 @@ async def test_counter_saturation(dut):
         assert await bench.read(address) == 0
 
 
+@cocotb.test(**WATCHDOG)
+async def test_stale_count_of_two(dut):
+    """STALE_EPOCH takes both stale drops of one cycle in that cycle, also
+    with a clear of the same cycle and at saturation."""
+    bench = Bench(dut)
+    await bench.start()
+    address = core_counter(CCNT["CCNT_STALE_EPOCH"])
+    signal, low = event_bit("CCNT_STALE_EPOCH")
+    two = 2 << low
+    events = getattr(dut, signal)
+
+    # Two in one cycle, then one, then two in back-to-back cycles
+    await bench.pulse(events, two)
+    await bench.pulse(events, 1 << low)
+    for _ in range(20):
+        await bench.pulse(events, two)
+    await bench.cycles(2)
+    assert await bench.read(address) == 43
+
+    # A clear meeting a pair leaves 2
+    await bench.write_with_pulse(address, 0, events, two, 0)
+    await bench.cycles(3)
+    assert await bench.read(address) == 2
+
+    # A pair at or one below saturation stops at 0xFFFFFFFF
+    counters = dut.u_regs.u_counters
+    index = CCNT["CCNT_STALE_EPOCH"]
+    for start in (ALL - 2, ALL - 1, ALL):
+        await bench.write(address, 0)
+        await RisingEdge(dut.clk_i)
+        value = int(counters.core_count_q.value) & ~(ALL << (32 * index))
+        counters.core_count_q.value = Deposit(value | start << (32 * index))
+        await RisingEdge(dut.clk_i)
+        await bench.pulse(events, two)
+        await bench.cycles(2)
+        assert await bench.read(address) == ALL, f"from {start:#x}"
+
+
 # =============================================================================
 # Interrupt
 # =============================================================================
