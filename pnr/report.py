@@ -51,9 +51,12 @@ def route_faults(logs, reports):
     log = read(logs / "5_2_route.log")
     if "Complete detail routing" not in log:
         raise ReportError(f"detailed routing did not finish in {logs / '5_2_route.log'}")
+    # The router prints a table only for an iteration that leaves violations,
+    # so a clean last iteration leaves an older table at the end of the log
     opens = 0
     tables = log.split("Viol/Layer")
-    if len(tables) > 1:
+    clean = re.search(r"Number of violations = 0\b", tables[-1]) is not None
+    if len(tables) > 1 and not clean:
         for line in tables[-1].splitlines()[1:]:
             fields = line.split()
             if not fields or not fields[-1].isdigit():
