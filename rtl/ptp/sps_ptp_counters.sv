@@ -123,6 +123,8 @@ module sps_ptp_counters
   `SPS_COVER(c_counters_clear_event, (core_clear_i & core_counted) != '0)
   `SPS_COVER(c_counters_saturated, (core_full & core_counted) != '0)
   `SPS_COVER(c_counters_two_events, core_event_i[CCNT_STALE_EPOCH] == 2'd2)
+  `SPS_COVER(c_counters_two_carry, core_event_i[CCNT_STALE_EPOCH] == 2'd2
+                                   && core_count_q[CCNT_STALE_EPOCH] == ~COUNT_W'(1))
 
   // verilog_format: on
 
