@@ -84,7 +84,8 @@ Clock command     ptp_clock_cmd_t      regs to clock              One per CLOCK_
 Clear             pulse                regs to match and servo    One per identity write
 Record head, pop  ptp_record_t         records to regs            One pop per word 0 read
 Configuration     cfg structs          regs to every unit         Levels
-Counter events    pulse structs        every unit to regs         Every cycle
+Counter events    pulse structs, and a every unit to regs         Every cycle
+                  2-bit stale count
 ================= ==================== ========================== ==========================
 
 3 Clock
@@ -191,7 +192,9 @@ subtracts the corrections in 32-bit halves over two stages. The last sync sample
 the pipeline, and a clear travels down it with the pairs, so each pair sees
 the last sync sample that the pairs before it left. A clear also cancels
 the pairs already in the pipeline, so no sample of the old parent reaches
-the servo after it.
+the servo after it. Stale messages are judged in the input stage, and a
+stale Sync and a stale Delay_Req of one cycle leave it as one count of two,
+so no count is deferred to a later cycle.
 
 The servo takes at most one sample per 64 cycles and processes it in 11
 cycles on a fixed schedule. The offset and its negation are formed in
@@ -222,7 +225,9 @@ passed to the clock as a one-cycle pulse in that cycle. The values that
 would break an invariant of the clock or the matcher are refused with
 SLVERR in the registers, so the units need no range checks. Counter and
 interrupt events are registered once before they are applied, which keeps
-the wide OR of the event sources out of the counter adders.
+the wide OR of the event sources out of the counter adders. A core counter
+adds up to two events per cycle, as STALE_EPOCH needs, and saturates on the
+carry of its adder.
 
 8 Memories
 ==========
