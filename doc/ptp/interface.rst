@@ -686,8 +686,8 @@ cycle together, and so to learn their offset.
 ==========
 
 Counters are 32 bits wide, saturate at 0xFFFFFFFF and are cleared by any
-write to them, whatever the data and strobes. An event in the cycle of the
-clear is kept, so the counter then reads 1. The counters of each port are
+write to them, whatever the data and strobes. Events that meet the clear
+are kept (Section 13). The counters of each port are
 listed below, at 0x400 + 0x40p + 4i.
 
 ===== ===================== ===================================================
@@ -1181,7 +1181,7 @@ the matcher first clears its waiting Sync, its last sync sample and its
 waiting Delay_Req, and then judges any message of that cycle. A considered
 Sync or Delay_Req whose local timestamp carries an epoch other than E(c) is
 dropped and counted in STALE_EPOCH, so no sample spans a step. When both
-occur in one cycle, STALE_EPOCH counts both. Follow_Up and
+occur in one cycle, STALE_EPOCH counts both in that cycle. Follow_Up and
 Delay_Resp carry no local time and are not checked against the epoch.
 
 11.3 Sync and Follow_Up
@@ -1253,7 +1253,7 @@ A sample sent to the servo holds its kind (sync or delay), the far flag, the
 near value, fs, fn and its epoch. The fields that do not apply are zero: the
 value of a far sample, and fs and fn of a near sample and of every delay
 sample. A sample leaves the matcher in the ninth cycle after the message
-that completes it reaches the matcher, and it is counted in that cycle.
+that completes it reaches the matcher.
 
 12 Servo
 ========
@@ -1586,26 +1586,46 @@ or resource, or states that their order is free.
        its width. An ARM in the same command cycle as the SET or STEP wins.
    * - ARM and DISARM in one write of PEROUT_CTRL
      - Refused with SLVERR.
-   * - A write to a counter and an event of it in the same cycle
-     - The counter is cleared and the event is counted, so the counter reads
-       1.
+   * - A write to a counter and an event of it
+     - A write with command cycle k clears the events that a read with
+       R = k or earlier includes (R as in the next row). Every event that a
+       read includes from R = k + 1 on is counted after the clear, so an
+       event at R = k + 1 leaves the counter at 1, and a stale Sync and a
+       stale Delay_Req of one cycle leave it at 2.
    * - A read of a counter and an event of it
      - The read returns the count of cycle R − 1, where R is the cycle in
        which ``s_axil_rvalid_o`` of the read rises. A read includes the
        events below when R is at least the cycle given, and an earlier read
        never includes them:
 
-       - t + 4: SERVO_SAMPLES, SAMPLE_REPLACED or SAMPLE_STALE of a sample
-         taken, arriving or dropped in cycle t.
-       - t + 8: FAR_SAMPLES, DELAY_OUTLIER, DELAY_NEGATIVE or SERVO_STEPS of
-         a sample taken in cycle t.
+       - b + 6: RX_EVENT, RX_GENERAL, the five RX_IGN counters and
+         RX_RECORD_DROP of a frame whose last beat is taken on the receive
+         tap in cycle b.
+       - t + 6: TX_EVENT, TX_ONE_STEP, TX_ONE_STEP_ETH and TX_RECORD_DROP of
+         a frame whose last beat is taken at the transmit output in cycle t.
+         While the MAC holds ``tready`` high, t = c + 2 for a last beat taken
+         at the transmit input in cycle c (Section 9.1).
+       - c + 4: TX_RESET_DROP of a frame whose last beat is taken at the
+         transmit input in cycle c.
+       - a + 5: SYNC_REPLACED, FOLLOW_UP_UNMATCHED, DELAY_RESP_UNMATCHED,
+         STALE_EPOCH and BAD_ORIGIN of a message that reaches the matcher in
+         cycle a. A receive message of the slave port reaches it in
+         a = b + 4, and its Delay_Req in a = t + 4 (Sections 8.3, 9.4 and
+         11.1).
+       - a + 10: DELAY_RESP_NO_SYNC of a Delay_Resp that reaches the
+         matcher in cycle a.
+       - a + 12: SYNC_SAMPLES or DELAY_SAMPLES of a sample that leaves the
+         matcher in cycle a + 9, completed by a message that reaches it in
+         cycle a (Section 11.5).
+       - s + 4: SERVO_SAMPLES, SAMPLE_REPLACED or SAMPLE_STALE of a sample
+         taken, arriving or dropped in cycle s.
+       - s + 8: FAR_SAMPLES, DELAY_OUTLIER, DELAY_NEGATIVE or SERVO_STEPS of
+         a sample taken in cycle s.
        - k + 3: SW_STEPS of a SET or STEP with command cycle k.
        - k + 4: RESULT_STALE or STEP_OVERRIDDEN of a result that reaches the
          clock in cycle k.
-       - e + 3: a record dropped at its source queue in cycle e.
-
-       A port or matcher event is likewise included from the third cycle
-       after its unit signals it, a cycle that this datasheet does not fix.
+       - e + 3: EXT0_RECORD_DROP or EXT1_RECORD_DROP of a record dropped at
+         its source queue in cycle e.
    * - An event that sets an IRQ_STATUS bit and a write of 1 that clears it,
        in the same cycle
      - The bit stays set.
