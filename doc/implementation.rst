@@ -260,28 +260,29 @@ own, from its file list (rtl/sps_ptp_top.f) and its constraints
 measured on commit 0d3ec94 of the RTL, except where a table gives another
 commit.
 
-The whole core at four ports synthesizes to the figures below
-(``make synth-ptp``).
+The whole core at four ports, synthesized on commit 64a6f50, gives the
+figures below (``make synth-ptp``).
 
 ========================== ================
 Figure                     Value
 ========================== ================
-Cells                      148,512
-Registers                  39,639
+Cells                      147,760
+Registers                  39,862
 Memory macros              8
-Area                       24,941.9 um2
-Worst slack                +121.1 ps
-Layout estimate, derated   -51.5 ps
+Area                       25,039.9 um2
+Worst slack                +147.6 ps
+Layout estimate, derated   -33.8 ps
 ========================== ================
 
-The estimate includes the 10% derate of synthesis. Its latest path lies in
-the matcher (``s3_extra_q`` to ``s4_low_q``), which meets the clock when the
-matcher is laid out alone.
+The worst path of the netlist lies in the servo's PI multiplier. The
+estimate includes the 10% derate of synthesis. Its latest path lies in the
+matcher (``s3_extra_q`` to ``s4_low_q``, +169.2 ps in the netlist), which
+meets the clock when the matcher is laid out alone.
 
 3.1 Units laid out
 ------------------
 
-At about 148,500 cells the core is above the 40,000 at which a block is
+At about 147,800 cells the core is above the 40,000 at which a block is
 laid out whole, so each unit is laid out alone at the size it has in the
 core (``make pnr-ptp``). A receive or transmit port takes its port number as
 an input, so one layout of each stands for the four ports. Every unit routed
@@ -295,7 +296,12 @@ netlists checked again (``make equiv-ptp-unit/<unit>``). The servo changed
 once more, because its step event is now withheld with its results, and
 was laid out and checked again alone on commit 83cbc3f
 (``make pnr-ptp PTP_PNR_UNITS=sps_ptp_servo``, then ``make signoff-ptp``
-with the same unit). The other three units are unchanged since 0d3ec94.
+with the same unit). The matcher and the registers changed once more,
+because the matcher now sends a count of two stale drops and a core counter
+adds two events in one cycle. Both were laid out on commit 64a6f50, one
+per run on two cores (``make pnr-ptp PTP_PNR_UNITS=<unit>``), and their
+routed netlists proved equal (``make equiv-ptp-unit/<unit>``). The other
+three units are unchanged since 0d3ec94.
 The units are listed below with their
 slack in ps, the verdict of the equivalence checker on the routed netlist
 (``make signoff-ptp``) and the commit of the RTL that they were measured on.
@@ -306,10 +312,10 @@ Unit              Commit  Synthesized Cells  Area um2 WC setup/hold BC setup/hol
 sps_ptp_rx_port   0d3ec94 8,902       11,031 1,418    460.0 / 16.3  776.7 / 9.0   1224.9 / 25.9    equal
 sps_ptp_tx_port   0d3ec94 13,664      16,980 2,226    413.9 / 9.9   776.6 / 9.3   959.1 / 27.6     equal
 sps_ptp_clock     5bf11a3 10,006      12,839 1,672    172.0 / 14.8  825.1 / 8.9   1046.6 / 38.3    no answer
-sps_ptp_match     5bf11a3 8,352       10,295 1,388    302.4 / 18.8  720.6 / 9.7   1143.2 / 27.3    equal
+sps_ptp_match     64a6f50 8,385       10,327 1,387    302.1 / 19.9  719.8 / 10.1  1195.3 / 20.5    equal
 sps_ptp_servo     83cbc3f 10,739      12,880 1,657    308.9 / 16.1  725.4 / 10.2  1140.2 / 29.5    equal
 sps_ptp_records   0d3ec94 31,843      39,454 7,262    587.3 / 27.6  690.7 / 17.5  1020.5 / 25.8    equal
-sps_ptp_regs      5bf11a3 21,412      26,547 3,541    540.8 / 10.6  729.0 / 10.7  842.8 / 32.4     equal
+sps_ptp_regs      64a6f50 21,036      26,326 3,537    510.4 / 12.4  667.4 / 11.0  721.6 / 104.4    equal
 ================= ======= =========== ====== ======== ============= ============= ================ ===========
 
 The synthesized cells are those of the unit synthesized alone for its
@@ -337,13 +343,13 @@ RTL at either commit.
 3.2 Logic of the top
 --------------------
 
-The core's own logic outside its units takes 8,255 cells in the synthesis
+The core's own logic outside its units takes 8,088 cells in the synthesis
 of the whole core. It contains the register stage that selects the messages
 of the slave port for the matcher (two messages of 431 bits, each chosen
 from four ports), the matcher's copy of its configuration, the reset
 synchronizer, the synchronizers of the two external events and the gating
 of the transmit handshakes in reset. This logic is not laid out alone. Its
-latest path has a slack of +982.3 ps in the synthesis of the whole core
+latest path has a slack of +935.0 ps in the synthesis of the whole core
 (``make synth-ptp``), and the gate-level test runs through it. It is not
 proved equal to its RTL. The whole synthesized core can only be checked with
 the checker's control rule off, because the reset synchronizer drives the
@@ -373,8 +379,8 @@ Records                      source, port, domain, type, sequence and source
                              of the first beat
 ============================ =================================================
 
-The test passed. The control outputs were known from the start of reset to
-the end of the run at cycle 291, and each stamp equalled the time of its
+The test passed, last on the netlist of commit 64a6f50. The control outputs
+were known from the start of reset to the end of the run at cycle 291, and each stamp equalled the time of its
 frame's first beat at the port. ``make gate-ptp-rtl`` gives the same result
 on the RTL.
 
