@@ -469,24 +469,22 @@ async def configuration_writes(dut):
 # Cases where the exact definition fixes what the model leaves open
 # =============================================================================
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
-async def stale_in_both_directions(dut):
-    # A stale Sync and a stale Delay_Req in one cycle count two stale drops
-    rng = random.Random(5)
+async def stale_pairs(dut, seed, pairs, two_step, gap):
+    """A stale Sync and a stale Delay_Req in one cycle, pairs times, with
+    gap(rng) idle cycles after each; every drop is counted."""
+    rng = random.Random(seed)
     bench = MatchBench(dut)
     await bench.start()
     traffic = Traffic(rng, bench)
     traffic.source = lambda: (PARENT, DOMAIN)
-    pairs = 0
-    for _ in range(50):
-        sync, _ = traffic.sync(True)
+    for _ in range(pairs):
+        sync, _ = traffic.sync(two_step(rng))
         request, _ = traffic.delay_req()
         request = replace(request, domain=DOMAIN)
         bench.epoch = (bench.epoch + 1) % 16
         await bench.tick(rx=replace(sync, epoch=(bench.epoch - 1) % 16),
                          tx=replace(request, epoch=(bench.epoch - 1) % 16))
-        pairs += 1
-        for _ in range(rng.randrange(0, 3)):
+        for _ in range(gap(rng)):
             await bench.tick()
     await bench.drain()
     bench.check_counts()
@@ -494,24 +492,16 @@ async def stale_in_both_directions(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def stale_in_both_directions(dut):
+    # A stale Sync and a stale Delay_Req in one cycle count two stale drops
+    await stale_pairs(dut, 5, 50, lambda rng: True, lambda rng: rng.randrange(0, 3))
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def stale_pairs_in_a_row(dut):
-    # A stale Sync and a stale Delay_Req in each of 40 cycles in a row: both
-    # drops of a cycle are counted in that cycle, with no backlog to overflow
-    rng = random.Random(8)
-    bench = MatchBench(dut)
-    await bench.start()
-    traffic = Traffic(rng, bench)
-    traffic.source = lambda: (PARENT, DOMAIN)
-    for _ in range(40):
-        sync, _ = traffic.sync(rng.random() < 0.5)
-        request, _ = traffic.delay_req()
-        request = replace(request, domain=DOMAIN)
-        bench.epoch = (bench.epoch + 1) % 16
-        await bench.tick(rx=replace(sync, epoch=(bench.epoch - 1) % 16),
-                         tx=replace(request, epoch=(bench.epoch - 1) % 16))
-    await bench.drain()
-    bench.check_counts()
-    assert bench.counts["stale_epoch"] == 80, bench.counts
+    # 40 stale pairs in a row: both drops of a cycle are counted in that
+    # cycle, with no backlog to overflow
+    await stale_pairs(dut, 8, 40, lambda rng: rng.random() < 0.5, lambda rng: 0)
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
