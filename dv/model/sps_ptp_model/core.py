@@ -121,6 +121,7 @@ class PtpCore:
         """
         clock = self.clock
         c = clock.cycle
+        self.counters.start_cycle(c)
 
         # Register writes act in their command cycle, before the events of that cycle
         responses = [self.write(c, address, data, strobes) for address, data, strobes in writes]
@@ -259,9 +260,9 @@ class PtpCore:
             old = self.port_storage[port][offset]
             self.port_storage[port][offset] = (old & ~mask | data & mask) & reg.mask
         elif kind[0] == "counter":
-            self.counters.port[kind[1]][kind[2]] = 0
+            self.counters.clear_port(kind[1], kind[2])
         elif kind[0] == "core_counter":
-            self.counters.core[kind[1]] = 0
+            self.counters.clear_core(kind[1])
         elif address == r.IRQ_STATUS:
             self.irq.clear(data & mask)
         elif address == r.CLOCK_CMD and strobes & 1:

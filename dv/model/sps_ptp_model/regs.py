@@ -303,16 +303,42 @@ def decode(address, ports):
 # Counters and interrupt status
 # =============================================================================
 
+# A counter event is registered once and then added, so a write that clears
+# a counter keeps the events of the two cycles before its command cycle
+CLEAR_KEEPS = 2
+
+
 class Counters:
+    """Port and core counters. cycle is the cycle whose events are added; a
+    clear keeps the events of the CLEAR_KEEPS cycles before its own."""
+
     def __init__(self, ports):
         self.port = [[0] * PORT_COUNTERS for _ in range(ports)]
         self.core = [0] * CORE_COUNTERS
+        self.cycle = 0
+        self.recent = []
+
+    def start_cycle(self, cycle):
+        self.cycle = cycle
+        self.recent = [entry for entry in self.recent if entry[0] >= cycle - CLEAR_KEEPS]
 
     def add_port(self, port, index, amount=1):
         self.port[port][index] = min(COUNTER_MAX, self.port[port][index] + amount)
+        self.recent.append((self.cycle, ("port", port, index), amount))
 
     def add_core(self, index, amount=1):
         self.core[index] = min(COUNTER_MAX, self.core[index] + amount)
+        self.recent.append((self.cycle, ("core", index), amount))
+
+    def _kept(self, key):
+        return min(COUNTER_MAX, sum(amount for cycle, name, amount in self.recent
+                                    if name == key and cycle < self.cycle))
+
+    def clear_port(self, port, index):
+        self.port[port][index] = self._kept(("port", port, index))
+
+    def clear_core(self, index):
+        self.core[index] = self._kept(("core", index))
 
 
 class Interrupt:

@@ -12,8 +12,10 @@ from sps_ptp_model.ports import Beat
 from sps_ptp_model.records import record_words, source_number
 
 # Register reads are compared with the model's value in any cycle from the
-# read address to this many cycles after the read data, because the datasheet
-# does not fix the cycle in which a counter or status bit becomes visible.
+# read address to this many cycles after the read data. The model's value in
+# the cycle of the read address is the one that the datasheet gives for a
+# counter, and the later ones allow for status bits, whose cycles it does not
+# fix.
 READ_SLACK = 16
 
 # irq_o is compared only in cycles where the model's line has not changed for
@@ -88,9 +90,11 @@ class Scoreboard:
 
     def _reads(self):
         by_end = defaultdict(list)
+        by_issue = defaultdict(list)
         for issued, address, cycle, data, resp in self.trace.read_data:
             by_end[cycle].append((issued, address, cycle, data, resp))
-        return by_end
+            by_issue[issued].append((issued, address & 0xFFFC, cycle))
+        return by_end, by_issue
 
     # =========================================================================
     # Replay
@@ -99,8 +103,9 @@ class Scoreboard:
     def run(self):
         trace = self.trace
         writes = self._writes_by_command_cycle()
-        reads = self._reads()
+        reads, reads_issued = self._reads()
         window = []
+        sampled = {}
         irq_model = []
         core = None
         segment = None
@@ -125,14 +130,20 @@ class Scoreboard:
             self._compare_outputs(cycle, outputs, core)
             irq_model.append(outputs.irq)
 
-            # Reads that end in this cycle, and the windows of the others
+            # Model values from the cycle of each read address on, then the
+            # reads that end in this cycle and the windows of the others
+            for key in reads_issued.pop(cycle, []):
+                sampled[key] = set()
+            for (_, word, _), values in sampled.items():
+                values.add(core.read(word))
             for item in reads.pop(cycle, []):
-                issued = item[0]
+                issued, address, end = item[0], item[1] & 0xFFFC, item[2]
+                values = sampled.pop((issued, address, end), set())
                 if issued < segment.first_cycle:
                     continue
-                self._read(core, segment, item, window)
+                self._read(core, segment, item, window, values)
             for entry in window:
-                if entry["issued"] <= cycle <= entry["end"] + READ_SLACK:
+                if cycle <= entry["end"] + READ_SLACK:
                     entry["values"].add(core.read(entry["address"]))
             for entry in [entry for entry in window if cycle >= entry["end"] + READ_SLACK]:
                 self._judge_read(entry)
@@ -262,7 +273,7 @@ class Scoreboard:
     # Reads
     # =========================================================================
 
-    def _read(self, core, segment, item, window):
+    def _read(self, core, segment, item, window, values):
         issued, address, cycle, data, resp = item
         expected_resp = core.response(address)
         self.checked["read"] += 1
@@ -282,7 +293,7 @@ class Scoreboard:
             return
         if self._drop_related(core, word):
             return
-        window.append({"issued": issued, "end": cycle, "address": word, "data": data, "values": set()})
+        window.append({"issued": issued, "end": cycle, "address": word, "data": data, "values": values})
 
     def _drop_related(self, core, word):
         """Reads that depend on the arbiter when records were dropped."""

@@ -19,8 +19,8 @@ TOPLEVEL = "tb_ptp_top"
 
 # Longest first, so that parallel sessions finish together
 MODULES = ["test_closed_loop", "test_ptp_top_streams", "test_ptp_top_random", "test_ptp_top_one_step",
-           "test_ptp_top_records", "test_ptp_top_clock", "test_ptp_top_matcher", "test_ptp_top_reset",
-           "test_ptp_top_registers"]
+           "test_ptp_top_records", "test_ptp_top_clock", "test_ptp_top_counter_reads", "test_ptp_top_matcher",
+           "test_ptp_top_reset", "test_ptp_top_registers"]
 
 
 # =============================================================================
