@@ -8,7 +8,11 @@ through it step by step, among them operations that meet on the same state,
 errors, resets in mid-operation and changes of mode, and its budgets were
 recomputed. Rows P1 to P10 come from that review. Rows Q1 to Q8 come from a
 second review of the architecture as built, whose changes from the first
-plan are described in the PTP core architecture. Each fault below was shown with a failing case, and the
+plan are described in the PTP core architecture. Row Q9 is a fault of the
+matcher as built that was found later, when the read cycles of the counters
+were derived from the RTL. Rows R1 to R7 come from a separate review of its
+fix, made from the requirements, the changed architecture and the change
+itself. Each fault below was shown with a failing case, and the
 architecture was changed or, where the hardware already behaved soundly, its
 rule was stated. The fixes are specified in the PTP core interface
 specification. The last column names the tests and proofs that cover each
@@ -265,3 +269,77 @@ finding.
      - Clock testbench: test_pps_after_small_steps, test_pps,
        test_rollover_with_steps, with the PPS properties of the clock's
        assertions
+   * - Q9
+     - Software issues SET or STEP commands three cycles apart while the
+       parent's one-beat Syncs arrive on the slave port's receive tap and
+       its one-beat Delay_Reqs leave on the transmit path in every cycle.
+       Two stale messages then reach the matcher in every cycle. The matcher
+       sent one STALE_EPOCH pulse per cycle and kept the second count in a
+       4-bit backlog, which grew by one per cycle, passed 15 after 15 such
+       cycles and wrapped, so 16 counts were lost and the backlog's
+       assertion fired.
+     - Medium
+     - The matcher sends the number of stale drops of the cycle, 0 to 2,
+       and a core counter adds up to two events in one cycle, saturating on
+       the carry of its adder. Both stale messages of a cycle are included
+       from the same read cycle (Sections 11.2 and 13).
+     - Matcher testbench: stale_pairs_in_a_row (stops at the backlog's
+       assertion after 15 cycles on the previous RTL), stale_in_both_directions,
+       with drops judged on arrival checked in their exact cycle. Register
+       testbench: test_stale_count_of_two. Top level:
+       test_ptp_top_counter_reads
+   * - R1
+     - The fix moved the lines of the matcher, and the mutant table still
+       named the old lines. The proof that mutant M56 is equivalent applies
+       its fault at the named line only, so it stopped with the old text not
+       found and ``make mutants`` failed.
+     - Medium
+     - The matcher's rows and M47 name their new lines.
+     - ``make mutants``
+   * - R2
+     - The line of mutant M49 (the increment of the counter) is gone. The
+       table's rule is that such a row fails until it leaves the table, and
+       that later draws only add rows.
+     - Low
+     - Kept as a stated exception. M49 now applies the same fault, a
+       subtraction for the addition, to the adder that replaced its line. A
+       row removed and drawn again would take the identifier of the last row,
+       because identifiers follow the table's length.
+     - ``make mutants`` (M49 killed by the register testbench)
+   * - R3
+     - The counters' next-count function is left out of line and branch
+       coverage. Two events that carry into saturation (0xFFFFFFFE + 2) are
+       reached only by one directed test, and no cover point would show its
+       loss.
+     - Low
+     - Cover point c_counters_two_carry, and the exclusion names the test
+       that reaches the case.
+     - Register testbench: test_stale_count_of_two, with ``make coverage``
+   * - R4
+     - The read cycles of Section 13 for the port and matcher counters were
+       measured by probes outside the test suite. No test reads at R = X − 1
+       and R = X.
+     - Low
+     - A top-level test reads each class of counter one cycle before and in
+       the cycle given, and runs a long burst of stale pairs.
+     - Top level: test_ptp_top_counter_reads
+   * - R5
+     - The row of Section 13 that gives a = b + 4 and a = t + 4 cited
+       Section 11.1 alone, which does not say when a message leaves its
+       port.
+     - Low
+     - The row cites Sections 8.3, 9.4 and 11.1.
+     - Document only
+   * - R6
+     - The fault fixed by this change had no row in this review.
+     - Low
+     - Row Q9.
+     - Document only
+   * - R7
+     - The README's rows of the second simulator's unit testbenches, the
+       cover points and the synthesis named figures of the previous
+       revision.
+     - Low
+     - Measured again on this revision, or marked as measured on the
+       previous one.
+     - README Section 4
