@@ -300,8 +300,9 @@ with the same unit). The matcher and the registers changed once more,
 because the matcher now sends a count of two stale drops and a core counter
 adds two events in one cycle. Both were laid out on commit 64a6f50, one
 per run on two cores (``make pnr-ptp PTP_PNR_UNITS=<unit>``), and their
-routed netlists proved equal (``make equiv-ptp-unit/<unit>``). The other
-three units are unchanged since 0d3ec94.
+routed netlists proved equal (``make equiv-ptp-unit/<unit>``). A later
+commit added cover points to the counters, which synthesis leaves out. The
+other three units are unchanged since 0d3ec94.
 The units are listed below with their
 slack in ps, the verdict of the equivalence checker on the routed netlist
 (``make signoff-ptp``) and the commit of the RTL that they were measured on.
