@@ -579,7 +579,7 @@ register with bits 31:0 and a HI register with the bits above.
      - SERVO_FREQ
      - RO
      - 0
-     - [31:0] last frequency word f sent by the servo
+     - [31:0] frequency word f (Section 12.1)
    * - 0x278
      - SERVO_INTEGRAL
      - RO
@@ -1276,8 +1276,8 @@ state           3      DISABLED, UNLOCKED, LOCKING, LOCKED or HOLDOVER
 filter          64     Delay filter in 48.16, never negative
 loaded          1      The filter holds a value
 reject_run      3      Outliers rejected in a row
-i               32     Integral term, \|i\| ≤ M
-f               32     Last frequency word sent
+i               32     Integral term, \|i\| ≤ M of the cycle i was last written
+f               32     Frequency word of the last PI update or HOLDOVER entry
 lock_run        8      Offsets within the lock threshold in a row, at most 255
 beyond_run      3      Offsets beyond the step threshold in a row
 last_sync_time  64     ``sys_time_o`` when the last sync sample was taken
@@ -1425,8 +1425,8 @@ cycle c + 3 is the first that can fire. A sync sample taken in cycle c, c + 1
 or c + 2 is still in processing in cycle c + 3, so that check is not made.
 The sample is processed in the state it found and sets last_sync_time, and
 no HOLDOVER follows. A sample taken in cycle c + 3 finds the servo entering
-HOLDOVER, so f = i is sent and the sample then returns the servo to
-LOCKING. A clear or disable applied in cycle c + 3 or earlier leaves a
+HOLDOVER, so f = i is sent and the sample is then processed from LOCKING.
+A clear or disable applied in cycle c + 3 or earlier leaves a
 state in which the check does not fire.
 
 The clock drops the update when a SET or STEP reached it before the update
@@ -1435,7 +1435,7 @@ in which the servo is HOLDOVER and idle and E(h) differs from E(h − 1), the
 servo sends f = i again, and it reaches the clock in cycle h + 1 with the
 epoch E(h + 1). After the last SET or STEP of a run the clock therefore
 holds W = i. In HOLDOVER nothing else changes the frequency word until the
-next sync sample, which returns the servo to LOCKING.
+next sync sample, which the servo processes from LOCKING (Section 12.4).
 
 12.8 Clear, enable and disable
 ------------------------------
@@ -1450,7 +1450,7 @@ cycle after the command cycle of the write.
 
 Clearing SERVO_CTRL.ENABLE sets the state DISABLED. Setting ENABLE, a
 change from 0 to 1, sets the state UNLOCKED, clears the filter, loads i with
-the clock's current frequency word W (the one software wrote) clamped to
+the clock's frequency word W of that cycle (Section 7.2) clamped to
 [−M, M], and sets lock_run = beyond_run = 0. A write of ENABLE = 1 while
 ENABLE is set, such as one that changes STEP_IN_LOCK, leaves the state, the
 filter and i unchanged.
@@ -1569,7 +1569,8 @@ or resource, or states that their order is free.
        in cycle c to c + 3
      - A sample taken in c to c + 2 is processed in the state it found, and
        no HOLDOVER follows. A sample taken in c + 3 finds the servo entering
-       HOLDOVER, so f = i is sent and the sample then returns it to LOCKING.
+       HOLDOVER, so f = i is sent and the sample is then processed from
+       LOCKING.
    * - A SET or STEP and the holdover update in flight
      - The clock drops the update when the SET or STEP reached it first. The
        epoch change makes the servo send f = i again (Section 12.7).
@@ -1626,6 +1627,34 @@ or resource, or states that their order is free.
          clock in cycle k.
        - e + 3: EXT0_RECORD_DROP or EXT1_RECORD_DROP of a record dropped at
          its source queue in cycle e.
+   * - A read of SERVO_STATUS, SERVO_OFFSET, SERVO_DELAY, SERVO_FREQ or
+       SERVO_INTEGRAL and a change of the servo's values
+     - The read returns the servo's values of cycle R − 1, with R as in
+       the row above. A read shows each change below when R is at least the
+       cycle given, and the value from before the change when R is earlier:
+
+       - s + 6: STATE and FILTER_LOADED in SERVO_STATUS, SERVO_OFFSET_HI and
+         SERVO_DELAY_HI of a sample taken in cycle s.
+       - s + 11: SERVO_INTEGRAL of a sample taken in cycle s.
+       - s + 12: SERVO_FREQ of a sample taken in cycle s.
+       - k + 2: the changes of an enable or disable with command cycle k
+         that the servo applies in cycle k (Section 12.8).
+       - k + 3: the changes of a clear by a write with command cycle k that
+         the servo applies in cycle k + 1.
+       - s + 14: the changes of a clear, enable or disable that waits for
+         the processing of a sample taken in cycle s, which the servo
+         applies in cycle s + 12.
+       - h + 2: HOLDOVER in STATE, and f = i in SERVO_FREQ, after the check
+         of cycle h that enters HOLDOVER (Section 12.7).
+
+       A sample changes only the values that Sections 12.3 to 12.5 give for
+       it, so a step leaves SERVO_INTEGRAL and SERVO_FREQ as they were. When
+       the check of cycle h enters HOLDOVER and a sample is taken in the same
+       cycle, reads with R = h + 2 to h + 5 show HOLDOVER and later ones the
+       state of the sample. SERVO_OFFSET_LO and SERVO_DELAY_LO return the
+       low half of the value that the last read of their HI register showed
+       (Section 4.2), so a read of HI with R ≥ s + 6 followed by a read of
+       LO gives the whole value of the sample.
    * - An event that sets an IRQ_STATUS bit and a write of 1 that clears it,
        in the same cycle
      - The bit stays set.
